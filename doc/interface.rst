@@ -1,0 +1,620 @@
+Morwong-PHY interface specification
+===================================
+
+Morwong-PHY trains and tracks the timing trims of a two-channel LPDDR4X PHY.
+It talks to software over APB4, to the memory controller over DFI, to the
+DRAM through an abstract command-request port and its response port, and to
+the PHY's delay lines and Vref DACs through a registered trim bus. Everything
+runs on one clock (``clk``), and the only reset is ``rst_n``.
+
+This document is what a verifier needs to model the block from its ports. The
+unit boundaries and internal buses are in *Morwong-PHY units and internal
+interfaces*, and each unit has its own design note.
+
+Parameters
+----------
+
+========================= =============== ======== ==================================
+Parameter                 Range           Default  Meaning
+========================= =============== ======== ==================================
+``NUM_CH``                1 to 4          2        DRAM channels
+``LANES_PER_CH``          1 to 4          2        byte lanes per channel (8 DQ, 1 DQS)
+``TAPS_PER_UI``           32 to 256       64       delay taps per unit interval
+``NUM_FSP``               2 to 8          4        frequency set points
+========================= =============== ======== ==================================
+
+In the text below ``L`` is ``LANES_PER_CH``, ``T`` is ``TAPS_PER_UI`` and
+``BEAT_W`` is ``64 * L`` (8 transfers of every DQ of one channel).
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+================ === ===== ==============================================
+Port             Dir Width Description
+================ === ===== ==============================================
+``clk``          in  1     DFI clock, also the APB clock
+``rst_n``        in  1     asynchronous reset, active low
+``fault``        out 1     latched safe-state fault
+``irq``          out 1     level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` non-zero
+================ === ===== ==============================================
+
+APB4
+~~~~
+
+Standard APB4 completer signals ``apb_psel``, ``apb_penable``,
+``apb_pwrite``, ``apb_paddr[15:0]``, ``apb_pwdata[31:0]``,
+``apb_pstrb[3:0]``, ``apb_pprot[2:0]`` (ignored), ``apb_prdata[31:0]``,
+``apb_pready`` and ``apb_pslverr``.
+
+DFI
+~~~
+
+=========================== === ========== ==========================================
+Port                        Dir Width      Description
+=========================== === ========== ==========================================
+``dfi_init_start``          in  1          init or frequency-change request
+``dfi_frequency``           in  5          target set point, sampled when start rises
+``dfi_init_complete``       out 1          handshake complete
+``dfi_phyupd_req``          out NUM_CH     PHY update request per channel
+``dfi_phyupd_type``         out NUM_CH x 2 always 0
+``dfi_phyupd_ack``          in  NUM_CH     controller grants the PHY update
+``dfi_ctrlupd_req``         in  NUM_CH     controller offers an update window
+``dfi_ctrlupd_ack``         out NUM_CH     PHY takes the controller's window
+=========================== === ========== ==========================================
+
+Command-request port
+~~~~~~~~~~~~~~~~~~~~
+
+A command is transferred in a cycle where ``cmd_req_valid`` and
+``cmd_req_ready`` are both high. Once ``cmd_req_valid`` is high, it and every
+payload field stay unchanged until the transfer. ``cmd_req_ready`` may depend
+on nothing of the block and may stay low for any time.
+
+======================= === ====== ================================================
+Port                    Dir Width  Description
+======================= === ====== ================================================
+``cmd_req_valid``       out 1      a beat is offered
+``cmd_req_ready``       in  1      the beat is taken
+``cmd_req_ch``          out 2      channel
+``cmd_req_op``          out 4      operation, table below
+``cmd_req_mr_addr``     out 8      mode-register address (MRW, MRR)
+``cmd_req_mr_opcode``   out 8      mode-register opcode (MRW)
+``cmd_req_last``        out 1      last beat of this command
+``cmd_req_data``        out BEAT_W write data beat (FIFO write), zero otherwise
+======================= === ====== ================================================
+
+=========== ===== ============================== ===== ===============
+Operation   Code  Meaning                        Beats Response beats
+=========== ===== ============================== ===== ===============
+MRW         0     mode-register write            1     0
+MRR         1     mode-register read              1     1
+FIFO_WR     2     MPC write FIFO                 2     0
+FIFO_RD     3     MPC read FIFO                  1     2
+RDQ_CAL     4     MPC read DQ calibration        1     2
+OSC_START   5     MPC start DQS oscillator       1     0
+CBT_PAT     6     command-bus training pattern   1     1
+WL_PULSE    7     write-leveling DQS pulse       1     1
+GATE_PROBE  8     read DQ calibration burst used 1     2
+                  to probe the read gate
+=========== ===== ============================== ===== ===============
+
+Codes 9 to 15 are never issued.
+
+Command-response port
+~~~~~~~~~~~~~~~~~~~~~
+
+Responses have no ready. They return in command order, each as the number of
+beats given above, on consecutive or non-consecutive cycles, with
+``cmd_rsp_last`` on the final beat. The block never has more commands
+outstanding than it can receive.
+
+=================== === ====== ==========================================
+Port                Dir Width  Description
+=================== === ====== ==========================================
+``cmd_rsp_valid``   in  1      a response beat
+``cmd_rsp_ch``      in  2      channel of the command it answers
+``cmd_rsp_last``    in  1      last beat of the response
+``cmd_rsp_data``    in  BEAT_W beat data
+=================== === ====== ==========================================
+
+Beat layout. Bit ``dq * 8 + t`` of a beat is transfer ``t`` (0 to 7) of DQ
+``dq`` of the channel, where ``dq = lane * 8 + bit``. In a two-beat burst,
+beat 0 holds transfers 0 to 7 and beat 1 transfers 8 to 15. An MRR returns
+its 8-bit value in bits 7:0 of its beat.
+
+Gate samples
+~~~~~~~~~~~~
+
+``phy_gate_early`` and ``phy_gate_late`` (in, ``NUM_CH x L``) are one-cycle
+pulses from the PHY's gate monitor during normal read traffic. They are used
+by read-gate tracking.
+
+Trim bus
+~~~~~~~~
+
+Every trim-bus output comes straight from a flop and holds the decoded value
+of its active-bank word. All delay outputs are in split form (below).
+
+==================== ===================== ============================
+Port                 Width                 Word
+==================== ===================== ============================
+``trim_ca_dly``      NUM_CH x 16           CA delay
+``trim_wl_dqs``      NUM_CH x L x 16       write-leveling DQS delay
+``trim_gate``        NUM_CH x L x 16       read gate delay
+``trim_rd_vref``     NUM_CH x L x 7        receiver Vref code
+``trim_rd_dq``       NUM_CH x L x 8 x 16   read DQ delay per bit
+``trim_wr_dq``       NUM_CH x L x 8 x 16   write DQ delay per bit
+==================== ===================== ============================
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. There is one clock domain, so this reset is the
+reset of the whole block. While the block is in reset:
+
+* ``apb_pready`` is low, so no APB transfer completes;
+* ``dfi_init_complete``, ``dfi_phyupd_req`` and ``dfi_ctrlupd_ack`` are low;
+* ``cmd_req_valid`` is low and response beats are ignored;
+* ``fault`` and ``irq`` are low, and the trim bus shows every kind's reset
+  value (table in Trim words).
+
+After reset the block runs the init sweep, which writes every shadow word of
+every channel and set point with the encoded reset value of its kind (zero
+for an undefined slot). It takes ``NUM_FSP * 32 * L`` cycles, after which
+``STATUS.INIT_DONE`` reads 1. An APB access to the shadow window during the
+sweep waits, and a rising ``dfi_init_start`` during the sweep is acted on when
+the sweep ends. An APB access or ``dfi_init_start`` may arrive in the first
+cycle after reset ends.
+
+Trim words
+----------
+
+A trim word holds 16 data bits and is stored with 6 check bits. A delay word
+is ``{ui[7:0], tap[7:0]}`` with ``tap < T``; its linear position is
+``ui * T + tap``. Vref words use bits 6:0. Offset words are signed 16-bit
+two's-complement tap counts. The oscillator baseline word is
+``{valid, count[14:0]}``.
+
+SECDED code
+~~~~~~~~~~~
+
+A codeword ``c[21:0]`` is an extended Hamming code. Bits ``c[1]`` to
+``c[21]`` are Hamming positions 1 to 21. Check bits sit at positions 1, 2, 4,
+8 and 16, and data bits ``d[0]`` to ``d[15]`` sit, in ascending order, at
+positions 3, 5, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17, 18, 19, 20 and 21. The
+check bit at position ``2^k`` is the XOR of every other position whose index
+has bit ``k`` set. ``c[0]`` is the XOR of ``c[21:1]``, so a codeword has even
+overall parity.
+
+Decoding forms the syndrome ``s`` (XOR of the indices of every set bit among
+positions 1 to 21) and the overall parity ``p`` (XOR of all 22 bits).
+
+============================ ===================================================
+Syndrome and parity          Outcome
+============================ ===================================================
+``s = 0, p = 0``             clean
+``p = 1, s = 0``             single error in ``c[0]``, corrected
+``p = 1, 1 <= s <= 21``      single error at position ``s``, corrected
+``p = 1, s > 21``            uncorrectable
+``p = 0, s != 0``            uncorrectable (double error)
+============================ ===================================================
+
+Slot map
+~~~~~~~~
+
+Each channel has ``32 * L`` slots per set point. Lane ``l`` owns slots
+``32 * l`` to ``32 * l + 31``.
+
+=============== ============ ======================================
+Offset in lane  Kind         Note
+=============== ============ ======================================
+0 to 7          RD_DQ        read DQ delay of bit 0 to 7
+8 to 15         WR_DQ        write DQ delay of bit 0 to 7
+16              WL_DQS       write-leveling DQS delay
+17              GATE         read gate delay
+18              RD_VREF      receiver Vref code
+19              WR_OFS       write DQ drift offset
+20              GATE_OFS     gate drift offset
+21              CA_DLY       lane 0 only
+22              CA_VREF      lane 0 only, sent by MRW
+23              WR_VREF      lane 0 only, sent by MRW
+24              OSC_BASE     lane 0 only
+other           undefined
+=============== ============ ======================================
+
+A channel has ``21 * L + 4`` defined words, 46 in the default build.
+
+Kinds and reset values
+~~~~~~~~~~~~~~~~~~~~~~
+
+The kind number indexes the default table.
+
+==== ============ ============ =====================================
+Kind Name         Reset value  Meaning
+==== ============ ============ =====================================
+0    CA_DLY       0x0100       1 UI
+1    CA_VREF      0x0028
+2    WR_VREF      0x0028
+3    OSC_BASE     0x0000       baseline not valid
+4    WL_DQS       0x0100       1 UI
+5    GATE         0x0400       4 UI
+6    RD_VREF      0x0040
+7    RD_DQ        0x0010       16 taps
+8    WR_DQ        0x0010       16 taps
+9    WR_OFS       0x0000
+10   GATE_OFS     0x0000
+==== ============ ============ =====================================
+
+Stores
+~~~~~~
+
+* The shadow copy holds every slot of every channel and set point, one RAM
+  bank per channel. Software reads and writes it through the shadow window.
+  A shadow write takes effect at the next load of that set point.
+* The active bank holds the defined words of the active set point. The trim
+  bus and the engines see it, and software reads it through the active
+  window. A single-bit error in an active word is corrected in place in the
+  cycle it is seen, and never changes the trim bus.
+* The default table holds one word per kind and set point. Software may
+  write it until ``CTRL.LOCK`` is set. If a default word is uncorrectable
+  when it is loaded, the kind's reset value is loaded instead and the block
+  enters the safe state.
+* The MR table holds 32 entries ``{addr[7:0], opcode[7:0]}``.
+
+Any uncorrectable word that is read, in any store, enters the safe state.
+Single-bit errors are corrected and counted in ``SBE_COUNT``.
+
+Register map
+------------
+
+Every register is 32 bits at a word-aligned byte address. Reserved bits read
+0 and ignore writes. Access types: RW read-write, RO read-only, W1C write 1 to
+clear, WO write-only (reads 0), W1S write 1 to set.
+
+APB transfers
+~~~~~~~~~~~~~
+
+Every access to a register, the MR table, the default table or the active
+window completes with exactly one wait state: ``apb_pready`` is low in the
+first access-phase cycle and high in the second. A shadow-window access waits
+for its bank (see Ordering) and completes at least three cycles after the
+access phase starts.
+
+``apb_pslverr`` is raised with ``apb_pready``, and the access has no effect,
+when:
+
+* the address is not word aligned, or hits no register or table entry of this
+  build (a set point, channel, kind or slot beyond the parameters, an
+  undefined slot, or a hole);
+* a write has ``apb_pstrb`` other than ``4'hF``;
+* a write targets an RO register or the active window;
+* a write targets the default table while ``CTRL.LOCK`` is 1;
+* a write to ``TRAIN_CFG`` has an even or zero ``PASSES`` field;
+* a shadow write targets the set point of a handshake in progress (being
+  trained or loaded);
+* a read of a shadow, default-table or MR-table word finds it uncorrectable
+  (the read data is the uncorrected data bits, and the safe state follows).
+
+Registers
+~~~~~~~~~
+
+==================== ====== ====== ===============================================
+Name                 Offset Access Fields (reset value)
+==================== ====== ====== ===============================================
+``ID``               0x000  RO     0x4D525701
+``PARAM``            0x004  RO     [7:0] NUM_CH, [15:8] L, [24:16] T, [31:28] NUM_FSP
+``CTRL``             0x008  RW     [0] LOCK (W1S, cleared by reset only),
+                                   [1] TRACK_EN (0), [2] GATE_TRACK_EN (0)
+``STATUS``           0x00C  RO     [0] INIT_DONE, [1] FAULT, [2] HS_BUSY,
+                                   [3] TRAINING, [10:8] ACTIVE_FSP,
+                                   [11] DFI_COMPLETE
+``IRQ_STATUS``       0x010  W1C    [0] FAULT, [1] TRAIN_DONE, [2] TRAIN_ERR,
+                                   [3] FREQ_ERR, [4] PHYUPD_TIMEOUT, [5] SBE
+``IRQ_ENABLE``       0x014  RW     same bits as IRQ_STATUS (0)
+``COMMAND``          0x018  WO     [0] FAULT_CLEAR
+``FAULT_INFO``       0x01C  RO     [2:0] cause, [6:4] set point, [9:8] channel,
+                                   [22:16] slot, kind or entry index
+``SP_VALID``         0x020  W1C    [NUM_FSP-1:0] set point trained (0)
+``TRAIN_STATUS``     0x024  RO     [7:0] step error per step, [8] timeout,
+                                   [10:9] timeout channel, [14:12] set point
+``SBE_COUNT``        0x028  RO/WC  [7:0] shadow, [15:8] active, [23:16] default
+                                   table, [31:24] MR table; saturating; any
+                                   write clears all four
+``PHYUPD_TIMEOUTS``  0x02C  RO/WC  [15:0] phyupd timeouts, saturating; any write
+                                   clears it
+==================== ====== ====== ===============================================
+
+Fault causes: 1 lockstep mismatch, 2 shadow word, 3 active word, 4 default
+table, 5 MR table. ``FAULT_INFO`` holds the first fault since the last clear.
+
+``SBE_COUNT`` and ``PHYUPD_TIMEOUTS`` are written without PSLVERR, so they
+count as writable for the PSLVERR rules.
+
+Per-set-point configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Set point ``f`` has eight registers at ``0x040 + 0x20 * f``. Every field is
+RW.
+
+================== ====== ================================================== ================
+Name               Offset Fields                                             Reset
+================== ====== ================================================== ================
+``RATE``           0x00   [12:0] data rate in MT/s                           4266
+``TRAIN_CFG``      0x04   [7:0] STEP_EN, [10:8] PASSES, [23:16] SETTLE       0x000803FF
+``EYE_CFG``        0x08   [7:0] COARSE_STEP, [15:8] MIN_RUN                  0x00000408
+``GATE_CFG``       0x0C   [15:0] GATE_START, [23:16] GATE_POINTS             0x00080000
+``STEP_LIMIT``     0x10   [23:0] cycle limit of one training step            200000
+``UPD_CFG``        0x14   [11:0] TPHYUPD_RESP, [23:12] TCTRLUPD_MAX          0x00040100
+``TRACK_CFG``      0x18   [15:0] INTERVAL, [31:16] OSC_RUNTIME               0x02001000
+``OSC_K``          0x1C   [23:0] K                                           0x100000
+================== ====== ================================================== ================
+
+``STEP_EN`` bit ``n`` enables training step ``n`` (table in Training).
+``PASSES`` is P, odd, 1 to 7. ``SETTLE`` is the number of cycles between the
+last trim write of a probe and its first command. ``MIN_RUN`` is F and
+``COARSE_STEP`` is S, both in taps. ``GATE_START`` is a delay word, and
+``GATE_POINTS`` is the number of coarse gate points.
+
+Tables and windows
+~~~~~~~~~~~~~~~~~~
+
+====================== ====================================== ======
+Window                 Address of an entry                    Access
+====================== ====================================== ======
+MR table               ``0x200 + 4 * i``, i = 0 to 31         RW
+Default table          ``0x300 + 0x40 * f + 4 * kind``        RW
+Active bank            ``0x1000 + 0x200 * ch + 4 * slot``     RO
+Shadow bank            ``0x4000 + 0x1000 * ch + 0x200 * f     RW
+                       + 4 * slot``
+====================== ====================================== ======
+
+Table and window entries hold the 16 data bits in [15:0]. An MR table entry
+is ``{addr[15:8], opcode[7:0]}``. Reads return the corrected data. A write
+stores the data with freshly computed check bits.
+
+The MR table resets to zero. The default table resets to the kinds' reset
+values in every set point.
+
+MR table entries used by the block:
+
+===== ============== ====================================================
+Entry Name           Use
+===== ============== ====================================================
+0     CBT_ENTER      MRW entering command-bus training
+1     CBT_EXIT       MRW leaving it
+2     WL_ENTER       MRW entering write leveling
+3     WL_EXIT        MRW leaving it
+4     CA_VREF        CA Vref MRW, code inserted in opcode bits 6:0
+5     WR_VREF        write Vref MRW, code inserted in opcode bits 6:0
+6     RDQCAL_LO      MRW of the calibration pattern, transfers 0 to 7
+7     RDQCAL_HI      MRW of the calibration pattern, transfers 8 to 15
+8     RDQCAL_INV     MRW of the calibration invert mask, DQ bit 0 to 7
+9     OSC_LSB        MRR of the oscillator count, low byte
+10    OSC_MSB        MRR of the oscillator count, high byte
+===== ============== ====================================================
+
+A Vref MRW carries ``{opcode[7], code[6:0]}`` with ``opcode`` from the entry
+and ``code`` from the CA_VREF or WR_VREF word of the active bank.
+
+Interrupts
+~~~~~~~~~~
+
+An ``IRQ_STATUS`` bit is set by its event: FAULT at safe-state entry,
+TRAIN_DONE when a training job ends, TRAIN_ERR when it ends with a step
+error or a timeout, FREQ_ERR on an out-of-range handshake, PHYUPD_TIMEOUT on
+a phyupd timeout, SBE on any corrected single-bit error. ``irq`` is high
+while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
+
+DFI handshake
+-------------
+
+Init and frequency change share one handshake. ``dfi_frequency`` is sampled
+in the cycle ``dfi_init_start`` is first seen high.
+
+First init. After reset, ``dfi_init_complete`` is low. When
+``dfi_init_start`` is high and the init sweep has ended, the block starts the
+job at once. It raises ``dfi_init_complete`` when the job ends.
+
+Frequency change. With ``dfi_init_complete`` high, a rising
+``dfi_init_start`` makes the block drop ``dfi_init_complete`` in the next
+cycle. The controller may then change the clock. The block waits for
+``dfi_init_start`` to fall, and only then loads trims or issues commands.
+It raises ``dfi_init_complete`` when the job ends, which is never while
+``dfi_init_start`` is still high. A new handshake needs ``dfi_init_start`` to
+be seen low after the previous one.
+
+The job, for a sampled index ``f``:
+
+1. ``f >= NUM_FSP``: ``IRQ_STATUS.FREQ_ERR`` is set, the active set point and
+   the trims stay as they are, and the handshake completes.
+2. Otherwise pending mirror writes of the active set point are drained to
+   shadow, and ``f`` becomes the active set point.
+3. With the fault latched, ``f``'s defaults are loaded into every channel,
+   and the handshake completes.
+4. With ``SP_VALID[f]`` set, ``f``'s words are bulk loaded from shadow into
+   every channel, the restore routine sends each channel's CA Vref and write
+   Vref MRWs, and the handshake completes.
+5. Otherwise ``f``'s defaults are loaded into every channel and ``f`` is
+   trained. A training that ends without a timeout mirrors every word of
+   ``f`` to shadow and then sets ``SP_VALID[f]``. A training stopped by a
+   step limit loads that channel's defaults, leaves ``SP_VALID[f]`` clear and
+   sets ``TRAIN_STATUS.timeout``. Either way the handshake completes.
+
+Safe-state entry during a job ends the job at once: the defaults of the
+active set point are loaded and the handshake completes.
+
+Restore routine. For each channel in ascending order: an MRW with the
+CA_VREF entry's address and ``{opcode[7], CA_VREF word[6:0]}``, then an MRW
+with the WR_VREF entry's address and ``{opcode[7], WR_VREF word[6:0]}``, each
+with ``cmd_req_last`` set and zero data. After the last MRW the block waits
+``SETTLE`` cycles before the handshake completes.
+
+Update windows
+--------------
+
+A channel's window is open while ``dfi_phyupd_req`` and ``dfi_phyupd_ack``
+are both high, or ``dfi_ctrlupd_req`` and ``dfi_ctrlupd_ack`` are both high.
+Active trims change only:
+
+* by training writes, while a training job runs;
+* by a bulk or default load, inside a handshake;
+* by a drift or gate step, inside an open window of that channel;
+* by the default load at safe-state entry, at any time.
+
+``dfi_ctrlupd_ack`` is raised only while that channel has a step pending and
+no handshake is in progress, and is dropped after the step has been applied
+or after ``TCTRLUPD_MAX`` cycles, whichever is first. ``dfi_phyupd_req`` is
+raised only by drift tracking. If ``dfi_phyupd_ack`` has not come within
+``TPHYUPD_RESP`` cycles, the request is dropped, ``PHYUPD_TIMEOUTS``
+increments and ``IRQ_STATUS.PHYUPD_TIMEOUT`` is set. A ``dfi_init_start``
+during an open window ends it after the current one-cycle lane operation.
+
+Training
+--------
+
+Training runs the enabled steps for channel 0, then channel 1 and so on. All
+lanes of a channel are trained in parallel. The steps are:
+
+==== ========== ===============================================
+Bit  Step       Trims
+==== ========== ===============================================
+0    CA         CA delay, at the CA Vref
+1    WL         write-leveling DQS delay
+2    GATE       read gate delay
+3    RD_DQ      read DQ delay per bit
+4    RD_2D      receiver Vref per lane
+5    WR_DQ      write DQ delay per bit
+6    WR_2D      write Vref
+7    OSC        oscillator baseline and closing pass
+==== ========== ===============================================
+
+Every step has the cycle limit ``STEP_LIMIT``, counted from the step's first
+cycle in a channel.
+
+Probes
+~~~~~~
+
+A probe writes the trims under test, waits ``SETTLE`` cycles after the last
+write, issues P commands back to back (each waits only for
+``cmd_req_ready``), and collects the P responses. A unit (a bit, or for the
+gate a lane) passes a command when every transfer of its data matches the
+expected data. It passes the probe when it passes more than ``P / 2`` of the
+commands. No trim of the step changes while a response of the probe is
+outstanding.
+
+One-dimensional eye search
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search finds, for every unit, the centre of the window of positions at
+which it passes. Positions are linear tap counts. Let ``R0`` be the start
+position, ``S`` the coarse step, ``N`` the number of coarse points and ``F``
+the minimum run in taps.
+
+1. Coarse scan. Every unit is probed at ``c_k = R0 + k * S`` for
+   ``k = 0 .. N - 1``, all units at one position per probe.
+2. Runs. A run is a maximal set of consecutive ``k`` at which the unit
+   passes. It qualifies when it has at least ``max(1, ceil(F / S))`` points.
+   The unit's chosen run ``[k1, k2]`` is the qualifying run with the most
+   points, the lowest ``k1`` on a tie. A unit without a qualifying run is not
+   found (rescans come with the per-bit steps).
+3. Left fine scan. Each found unit is probed at the ``S + F - 1`` positions
+   ``c_k1 - S + 1`` to ``c_k1 + F - 1`` in ascending order, one probe per
+   position with every found unit at its own position. Its left edge is the
+   lowest scan position ``x`` such that ``x`` to ``x + F - 1`` all pass. If
+   there is none, the left edge is ``c_k1``.
+4. Right fine scan. Each found unit is probed at ``c_k2 - F + 1`` to
+   ``c_k2 + S - 1`` in ascending order. Its right edge is the highest scan
+   position ``x`` such that ``x - F + 1`` to ``x`` all pass. If there is none,
+   the right edge is ``c_k2``.
+5. Centre. ``floor((left + right) / 2)``, written back in split form.
+
+A scan position below 0 is not probed and counts as a fail. The
+configuration must keep every other position at or below ``256 * T - 1``.
+
+Read gate step
+~~~~~~~~~~~~~~
+
+For each channel:
+
+1. The gate word of every lane is read as its default.
+2. MRWs with the RDQCAL_LO, RDQCAL_HI and RDQCAL_INV entries' addresses and
+   opcodes, in that order.
+3. The eye search over the gate words with ``R0 = GATE_START``,
+   ``S = T`` (one UI), ``N = GATE_POINTS`` and ``F = MIN_RUN``. The probe
+   command is GATE_PROBE. A probe at one position for every lane is one
+   channel-wide write of the gate kind; a probe with per-lane positions is
+   one word write per lane, lane 0 first.
+4. Every found lane's gate word is written with its centre, lane 0 first.
+   A lane not found is written with its default, and ``TRAIN_STATUS`` bit 2
+   is set.
+
+The expected data of DQ ``dq`` in transfer ``i`` (0 to 15) is
+``pattern[i] ^ inv[dq % 8]``, where ``pattern`` is
+``{RDQCAL_HI.opcode, RDQCAL_LO.opcode}`` and ``inv`` is RDQCAL_INV's opcode.
+A lane passes a GATE_PROBE command when all 16 transfers of its 8 DQ match.
+
+Trim-write order
+~~~~~~~~~~~~~~~~
+
+The testbench checks the sequence of training trim writes. A channel-wide
+write sets the kind in every lane of the channel, and a word write sets one
+word. Writes happen only while a training job runs, and each lands in the
+active bank in the cycle after it is issued.
+
+Safe state
+----------
+
+A lockstep mismatch or an uncorrectable word read from any store makes the
+block, within 64 cycles of the first differing engine output or the failing
+decode:
+
+1. block every training write and drift step and stop the training engines;
+2. load the active set point's default words into every active word of
+   every channel in one cycle, using the kind's reset value for a default
+   word that is itself uncorrectable;
+3. latch the fault, with its cause and location in ``FAULT_INFO``, and raise
+   ``fault`` and ``IRQ_STATUS.FAULT``;
+4. clear ``SP_VALID`` of the active set point and of every set point that
+   was active during the previous 8 cycles.
+
+The block then holds: no training, tracking or window request. Every
+handshake while the fault is latched loads the target's defaults and
+completes. Writing 1 to ``COMMAND.FAULT_CLEAR`` clears the fault and resets
+both engines. A cause still present latches the fault again in the next
+cycles.
+
+Ordering
+--------
+
+Where two requests meet on one address or resource, the outcome is:
+
+============================================= ==========================================================
+Requests that meet                            Outcome
+============================================= ==========================================================
+APB write and hardware update of one register The hardware update wins for the bits it changes (counters,
+                                              status, SP_VALID, FAULT_INFO).
+W1C and a hardware set of one bit, same cycle The bit ends set.
+Hardware clear and set of SP_VALID, same      The clear wins.
+cycle
+Shadow bank clients, same cycle               Served highest first: init sweep, bulk load, mirror
+                                              write, APB. A bank serves one client a cycle. An APB
+                                              access waits at most one bulk load plus the mirror writes
+                                              that were pending when it arrived.
+Shadow write by APB and a bulk load of the    Refused with PSLVERR while the handshake of that set
+same set point                                point runs; otherwise the order is free.
+Mirror writes and a bulk load or set-point    Every pending mirror write is drained first.
+change
+``dfi_init_start`` and an open window         The window ends after the current one-cycle lane
+                                              operation; the pending rest is dropped.
+FAULT_CLEAR and a new fault, same cycle       The fault stays latched with the new cause.
+Training write and a single-bit correction    The training write wins. A correction never changes
+of one active word, same cycle                a decoded value.
+Default load and any other active-bank write  The default load wins.
+``dfi_init_start`` during the init sweep      Acted on when the sweep ends.
+MR table or config write during a job         Order free: the job sees the old or the new value.
+============================================= ==========================================================

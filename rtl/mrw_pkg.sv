@@ -1,0 +1,294 @@
+// Shared types, trim-word layout, command encoding and register map of Morwong-PHY.
+package mrw_pkg;
+
+  // ---------------------------------------------------------------------
+  // LIMITS OF THE PARAMETER RANGE
+  // ---------------------------------------------------------------------
+  localparam int unsigned MAX_CH          = 4;
+  localparam int unsigned MAX_LANES       = 4;
+  localparam int unsigned MAX_FSP         = 8;
+  localparam int unsigned DQ_PER_LANE     = 8;
+  localparam int unsigned BEAT_XFERS      = 8;   // transfers per DQ in one port beat
+
+  localparam int unsigned CH_W            = 2;
+  localparam int unsigned LANE_W          = 2;
+  localparam int unsigned FSP_W           = 3;
+  localparam int unsigned DFI_FREQ_W      = 5;
+  localparam int unsigned SLOT_W          = 7;   // 32 slots per lane, 4 lanes
+  localparam int unsigned SLOTS_PER_LANE  = 32;
+
+  // ---------------------------------------------------------------------
+  // TRIM WORDS
+  // ---------------------------------------------------------------------
+  localparam int unsigned TRIM_DATA_W     = 16;
+  localparam int unsigned TRIM_CHECK_W    = 6;
+  localparam int unsigned TRIM_CW_W       = 22;
+
+  typedef logic [TRIM_DATA_W-1:0] trim_data_t;
+  typedef logic [TRIM_CW_W-1:0]   trim_cw_t;
+
+  // Delay words hold a split position, tap below TAPS_PER_UI
+  typedef struct packed {
+    logic [7:0] ui;
+    logic [7:0] tap;
+  } delay_t;
+
+  // Slot offsets inside one lane's 32-slot block
+  localparam int unsigned SLOT_RD_DQ0     = 0;   // 8 words, one per DQ
+  localparam int unsigned SLOT_WR_DQ0     = 8;   // 8 words, one per DQ
+  localparam int unsigned SLOT_WL_DQS     = 16;
+  localparam int unsigned SLOT_GATE       = 17;
+  localparam int unsigned SLOT_RD_VREF    = 18;
+  localparam int unsigned SLOT_WR_OFS     = 19;
+  localparam int unsigned SLOT_GATE_OFS   = 20;
+  localparam int unsigned LANE_WORDS      = 21;
+  // Channel words, lane 0 block only
+  localparam int unsigned SLOT_CA_DLY     = 21;
+  localparam int unsigned SLOT_CA_VREF    = 22;
+  localparam int unsigned SLOT_WR_VREF    = 23;
+  localparam int unsigned SLOT_OSC_BASE   = 24;
+  localparam int unsigned CH_WORDS        = 4;
+
+  typedef enum logic [3:0] {
+    KIND_CA_DLY   = 4'd0,
+    KIND_CA_VREF  = 4'd1,
+    KIND_WR_VREF  = 4'd2,
+    KIND_OSC_BASE = 4'd3,
+    KIND_WL_DQS   = 4'd4,
+    KIND_GATE     = 4'd5,
+    KIND_RD_VREF  = 4'd6,
+    KIND_RD_DQ    = 4'd7,
+    KIND_WR_DQ    = 4'd8,
+    KIND_WR_OFS   = 4'd9,
+    KIND_GATE_OFS = 4'd10,
+    KIND_NONE     = 4'd15
+  } trim_kind_e;
+
+  localparam int unsigned NUM_KINDS       = 11;
+
+  // Hard-wired defaults, used at reset and when a default-table word is uncorrectable
+  localparam trim_data_t KIND_RESET_VALUE [NUM_KINDS] = '{
+    16'h0100,   // CA delay, 1 UI
+    16'h0028,   // CA Vref code
+    16'h0028,   // write Vref code
+    16'h0000,   // oscillator baseline, not valid
+    16'h0100,   // write-leveling DQS delay, 1 UI
+    16'h0400,   // read gate, 4 UI
+    16'h0040,   // read Vref code
+    16'h0010,   // read DQ delay, 16 taps
+    16'h0010,   // write DQ delay, 16 taps
+    16'h0000,   // write DQ drift offset
+    16'h0000    // gate drift offset
+  };
+
+  // Kind of a slot inside a lane block; channel words exist in lane 0 only
+  function automatic trim_kind_e slot_kind(input logic [SLOT_W-1:0] slot);
+    logic [4:0] offset;
+    logic       lane0;
+    offset = slot[4:0];
+    lane0  = (slot[SLOT_W-1:5] == '0);
+    if (offset < 5'd8)                    return KIND_RD_DQ;
+    if (offset < 5'd16)                   return KIND_WR_DQ;
+    if (offset == 5'(SLOT_WL_DQS))        return KIND_WL_DQS;
+    if (offset == 5'(SLOT_GATE))          return KIND_GATE;
+    if (offset == 5'(SLOT_RD_VREF))       return KIND_RD_VREF;
+    if (offset == 5'(SLOT_WR_OFS))        return KIND_WR_OFS;
+    if (offset == 5'(SLOT_GATE_OFS))      return KIND_GATE_OFS;
+    if (lane0 && offset == 5'(SLOT_CA_DLY))   return KIND_CA_DLY;
+    if (lane0 && offset == 5'(SLOT_CA_VREF))  return KIND_CA_VREF;
+    if (lane0 && offset == 5'(SLOT_WR_VREF))  return KIND_WR_VREF;
+    if (lane0 && offset == 5'(SLOT_OSC_BASE)) return KIND_OSC_BASE;
+    return KIND_NONE;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // ENGINE TRIM PORTS
+  // ---------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    TWR_WORD     = 2'd0,   // one word at slot
+    TWR_LANE     = 2'd1,   // every word of the slot's kind in the slot's lane
+    TWR_CHANNEL  = 2'd2    // every word of the slot's kind in every lane of the channel
+  } trim_wr_mode_e;
+
+  typedef struct packed {
+    logic               valid;
+    trim_wr_mode_e      mode;
+    logic [CH_W-1:0]    ch;
+    logic [SLOT_W-1:0]  slot;
+    trim_data_t         data;
+  } trim_wr_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [CH_W-1:0]    ch;
+    logic [SLOT_W-1:0]  slot;
+  } trim_rd_t;
+
+  // Whole-lane drift or gate step, applied inside a granted window
+  typedef struct packed {
+    logic               valid;
+    logic [CH_W-1:0]    ch;
+    logic [LANE_W-1:0]  lane;
+    logic               gate;   // 0 write DQ delays, 1 read gate
+    logic [3:0]         step;   // signed taps, -4 to +4
+  } trim_delta_t;
+
+  // ---------------------------------------------------------------------
+  // COMMAND-REQUEST AND RESPONSE PORTS
+  // ---------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    CMD_MRW       = 4'd0,
+    CMD_MRR       = 4'd1,
+    CMD_FIFO_WR   = 4'd2,
+    CMD_FIFO_RD   = 4'd3,
+    CMD_RDQ_CAL   = 4'd4,
+    CMD_OSC_START = 4'd5,
+    CMD_CBT_PAT   = 4'd6,
+    CMD_WL_PULSE  = 4'd7,
+    CMD_GATE_PROBE = 4'd8
+  } cmd_op_e;
+
+  typedef struct packed {
+    logic [CH_W-1:0]    ch;
+    cmd_op_e            op;
+    logic [7:0]         mr_addr;
+    logic [7:0]         mr_opcode;
+    logic               last;      // last beat of the command
+  } cmd_req_t;
+
+  // ---------------------------------------------------------------------
+  // MR TABLE ENTRIES
+  // ---------------------------------------------------------------------
+  localparam int unsigned MRT_ENTRIES     = 32;
+  localparam int unsigned MRT_IDX_W       = 5;
+
+  localparam logic [MRT_IDX_W-1:0] MRT_CBT_ENTER   = 5'd0;
+  localparam logic [MRT_IDX_W-1:0] MRT_CBT_EXIT    = 5'd1;
+  localparam logic [MRT_IDX_W-1:0] MRT_WL_ENTER    = 5'd2;
+  localparam logic [MRT_IDX_W-1:0] MRT_WL_EXIT     = 5'd3;
+  localparam logic [MRT_IDX_W-1:0] MRT_CA_VREF     = 5'd4;
+  localparam logic [MRT_IDX_W-1:0] MRT_WR_VREF     = 5'd5;
+  localparam logic [MRT_IDX_W-1:0] MRT_RDQCAL_LO   = 5'd6;
+  localparam logic [MRT_IDX_W-1:0] MRT_RDQCAL_HI   = 5'd7;
+  localparam logic [MRT_IDX_W-1:0] MRT_RDQCAL_INV  = 5'd8;
+  localparam logic [MRT_IDX_W-1:0] MRT_OSC_LSB     = 5'd9;
+  localparam logic [MRT_IDX_W-1:0] MRT_OSC_MSB     = 5'd10;
+
+  typedef struct packed {
+    logic [7:0] addr;
+    logic [7:0] opcode;
+  } mrt_entry_t;
+
+  // ---------------------------------------------------------------------
+  // TRAINING STEPS AND PER-SET-POINT CONFIGURATION
+  // ---------------------------------------------------------------------
+  localparam int unsigned NUM_STEPS       = 8;
+
+  typedef enum logic [2:0] {
+    STEP_CA       = 3'd0,
+    STEP_WL       = 3'd1,
+    STEP_GATE     = 3'd2,
+    STEP_RD_DQ    = 3'd3,
+    STEP_RD_2D    = 3'd4,
+    STEP_WR_DQ    = 3'd5,
+    STEP_WR_2D    = 3'd6,
+    STEP_OSC      = 3'd7
+  } step_e;
+
+  typedef struct packed {
+    logic                 track_en;      // CTRL.TRACK_EN
+    logic                 gate_track_en; // CTRL.GATE_TRACK_EN
+    logic [NUM_STEPS-1:0] step_en;
+    logic [2:0]           passes;        // odd, 1 to 7
+    logic [7:0]           settle;        // cycles from a trim write to a probe
+    logic [7:0]           coarse_step;   // taps
+    logic [7:0]           min_run;       // taps
+    delay_t               gate_start;
+    logic [7:0]           gate_points;   // coarse points, one UI apart
+    logic [23:0]          step_limit;    // cycles
+    logic [11:0]          tphyupd_resp;
+    logic [11:0]          tctrlupd_max;
+    logic [15:0]          track_interval;
+    logic [15:0]          osc_runtime;
+    logic [23:0]          osc_k;
+  } fsp_cfg_t;
+
+  // ---------------------------------------------------------------------
+  // HANDSHAKE JOBS
+  // ---------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    JOB_NONE      = 2'd0,
+    JOB_TRAIN     = 2'd1,
+    JOB_RESTORE   = 2'd2
+  } job_e;
+
+  typedef enum logic [1:0] {
+    JOB_OK        = 2'd0,
+    JOB_STEP_ERR  = 2'd1,   // finished, one or more bits took their default
+    JOB_TIMEOUT   = 2'd2    // stopped by a step cycle limit
+  } job_status_e;
+
+  // ---------------------------------------------------------------------
+  // FAULTS
+  // ---------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    CAUSE_NONE     = 3'd0,
+    CAUSE_LOCKSTEP = 3'd1,
+    CAUSE_SHADOW   = 3'd2,
+    CAUSE_ACTIVE   = 3'd3,
+    CAUSE_DEFAULT  = 3'd4,
+    CAUSE_MRT      = 3'd5
+  } fault_cause_e;
+
+  typedef struct packed {
+    fault_cause_e       cause;
+    logic [FSP_W-1:0]   fsp;
+    logic [CH_W-1:0]    ch;
+    logic [SLOT_W-1:0]  index;   // slot, kind or MR table entry
+  } fault_info_t;
+
+  // Uncorrectable-word report from one store
+  typedef struct packed {
+    logic               valid;
+    logic [FSP_W-1:0]   fsp;
+    logic [CH_W-1:0]    ch;
+    logic [SLOT_W-1:0]  index;
+  } ue_report_t;
+
+  // ---------------------------------------------------------------------
+  // REGISTER MAP, BYTE ADDRESSES
+  // ---------------------------------------------------------------------
+  localparam int unsigned APB_ADDR_W      = 16;
+
+  localparam logic [15:0] REG_ID          = 16'h0000;
+  localparam logic [15:0] REG_PARAM       = 16'h0004;
+  localparam logic [15:0] REG_CTRL        = 16'h0008;
+  localparam logic [15:0] REG_STATUS      = 16'h000C;
+  localparam logic [15:0] REG_IRQ_STATUS  = 16'h0010;
+  localparam logic [15:0] REG_IRQ_ENABLE  = 16'h0014;
+  localparam logic [15:0] REG_COMMAND     = 16'h0018;
+  localparam logic [15:0] REG_FAULT_INFO  = 16'h001C;
+  localparam logic [15:0] REG_SP_VALID    = 16'h0020;
+  localparam logic [15:0] REG_TRAIN_STATUS = 16'h0024;
+  localparam logic [15:0] REG_SBE_COUNT   = 16'h0028;
+  localparam logic [15:0] REG_PHYUPD_TO   = 16'h002C;
+
+  localparam logic [15:0] REG_FSP_BASE    = 16'h0040;   // + 0x20 per set point
+  localparam logic [15:0] FSP_STRIDE      = 16'h0020;
+  localparam logic [15:0] FSP_RATE        = 16'h0000;
+  localparam logic [15:0] FSP_TRAIN_CFG   = 16'h0004;
+  localparam logic [15:0] FSP_EYE_CFG     = 16'h0008;
+  localparam logic [15:0] FSP_GATE_CFG    = 16'h000C;
+  localparam logic [15:0] FSP_STEP_LIMIT  = 16'h0010;
+  localparam logic [15:0] FSP_UPD_CFG     = 16'h0014;
+  localparam logic [15:0] FSP_TRACK_CFG   = 16'h0018;
+  localparam logic [15:0] FSP_OSC_K       = 16'h001C;
+
+  localparam logic [15:0] REG_MRT_BASE    = 16'h0200;   // 32 entries
+  localparam logic [15:0] REG_DFLT_BASE   = 16'h0300;   // + 0x40 per set point, 16 kinds
+  localparam logic [15:0] REG_ACTIVE_BASE = 16'h1000;   // + 0x200 per channel
+  localparam logic [15:0] REG_SHADOW_BASE = 16'h4000;   // + 0x1000 per channel, 0x200 per set point
+
+  localparam logic [31:0] ID_VALUE        = 32'h4D52_5701;
+
+endpackage
