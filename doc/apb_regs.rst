@@ -1,0 +1,286 @@
+APB register file
+=================
+
+The register file is the APB4 completer of Morwong-PHY. It holds the control
+and status registers, the per-set-point configuration, the MR table and the
+default table, and it forwards active-window reads to the trim driver and
+shadow-window accesses to the trim store. It is split into two modules:
+
+* ``mrw_apb_regs`` decodes and sequences APB transfers and holds every
+  register;
+* ``mrw_cfg_tables`` holds the two SECDED-protected tables with their
+  encoder, decoders and scrubbing.
+
+The ports of ``mrw_apb_regs`` are those of *Morwong-PHY units and internal
+interfaces*, section Around the engines, plus the APB4 ports named as at the
+top level. The register map itself is in *Morwong-PHY interface
+specification*, section Register map. This note describes how the unit
+meets it and the rules we chose where that section leaves a choice.
+
+Access pipeline
+---------------
+
+A transfer moves through three stages. We call the setup cycle S, the first
+access-phase cycle A1 and the cycle in which ``apb_pready`` is high D.
+
+1. In S the address is decoded into a region (register, set-point block, MR
+   table, default table, active window, shadow window or none) with its set
+   point, channel and index, and the result is registered.
+2. In A1 every PSLVERR check of the transfer is made from the registered
+   decode and the live ``apb_pwrite``, ``apb_pwdata`` and ``apb_pstrb``. A
+   read samples its data in A1 and a write is committed at the end of A1, so
+   its effect is visible from D on.
+3. D drives the registered response. ``apb_prdata`` is zero outside D.
+
+A register, set-point, table or active-window access therefore has exactly
+one wait state (A1), whatever its outcome. Decoding in S keeps the address
+comparators off the table read path.
+
+=========================================== =========================================
+Access                                      ``apb_pready`` high in
+=========================================== =========================================
+register, set-point block, MR table,        A1 + 1
+default table, active window, unmapped
+address outside 0x4000 to 0x7FFF
+shadow window, accepted                     the later of A1 + 3 and the cycle after
+                                            ``store_regs_ack``
+address in 0x4000 to 0x7FFF, refused in A1  A1 + 3
+=========================================== =========================================
+
+Every address in the shadow range takes the slow path, including one that
+is refused in A1. Software then sees a single latency rule for the window,
+and the testbench can check the three-cycle minimum on the address alone.
+
+The completer does not track a requester that drops ``apb_psel`` in the
+middle of a transfer. The bound checker flags such a requester.
+
+Shadow window
+~~~~~~~~~~~~~
+
+An accepted shadow access raises ``regs_store_req`` from A1 + 1 and holds
+it, with ``regs_store_we``, ``regs_store_ch``, ``regs_store_fsp``,
+``regs_store_slot`` and ``regs_store_wdata`` unchanged, until the cycle of
+``store_regs_ack``. The request drops in the next cycle. The write data is
+registered in A1 and the address fields come from the decode register, so
+every request output is a flop output. ``store_regs_rdata`` and
+``store_regs_ue`` are taken with the acknowledge. An uncorrectable read
+answers with PSLVERR and the data the store returned, and the store reports
+the word to the safe state itself.
+
+The transfer spends at least two cycles waiting for the bank, so an
+acknowledge in the first request cycle still completes in A1 + 3. The store
+serves the init sweep, bulk loads and mirror writes ahead of APB, so the
+wait has no fixed upper bound here.
+
+Active window
+~~~~~~~~~~~~~
+
+``regs_drv_rd_ch`` and ``regs_drv_rd_slot`` are driven from the decode
+register, so they hold the address of the transfer from A1 on. The driver
+answers one cycle later, which is D, and ``apb_prdata`` takes
+``drv_regs_rd_data`` directly in that cycle. This is the only combinational
+path from an input to ``apb_prdata``. Active-window reads never return
+PSLVERR for a data error, because the driver corrects or reports active
+words itself.
+
+Address decode and PSLVERR
+--------------------------
+
+An address decodes to no region, and is refused with PSLVERR, when it is
+not word aligned, falls in a hole (0x030 to 0x03C, the set-point blocks
+beyond ``NUM_FSP``, the default-table rows beyond ``NUM_FSP``, kinds 11 to
+15 of every row, everything else outside the tables and windows), or names a
+channel, set point, lane or slot that this build does not have. A slot is
+defined when its kind in the slot map is defined and its lane is below
+``LANES_PER_CH``.
+
+The checks in A1 are:
+
+===================== =========================================================
+Region                Refused when
+===================== =========================================================
+none                  always
+register              write with ``apb_pstrb != 4'hF``, or write to ID, PARAM,
+                      STATUS, FAULT_INFO or TRAIN_STATUS
+set-point block       write with a partial strobe, or TRAIN_CFG write with
+                      ``PASSES[0] == 0`` (even or zero)
+MR table              write with a partial strobe, or read of an uncorrectable
+                      word
+default table         write with a partial strobe or while ``CTRL.LOCK`` is 1,
+                      or read of an uncorrectable word
+active window         any write
+shadow window         write with a partial strobe, or write while
+                      ``dfi_regs_hs_busy`` is high and ``dfi_regs_hs_fsp``
+                      equals the target set point, or read that the store
+                      answers with ``store_regs_ue``
+===================== =========================================================
+
+The handshake check uses ``dfi_regs_hs_busy`` and ``dfi_regs_hs_fsp`` as
+they stand in A1. A handshake that starts after A1 does not refuse the
+write. ``apb_pstrb`` is ignored on reads and ``apb_pprot`` is ignored.
+
+Tables
+------
+
+The MR table (``mrt_cw_q``, 32 entries) and the default table
+(``dflt_cw_q``, ``NUM_FSP`` rows of 11 kinds) are flop arrays of 22-bit
+codewords in ``mrw_cfg_tables``, instance ``u_cfg_tables`` of the register
+file. A testbench injects faults by depositing into these arrays. No storage
+exists for kinds 11 to 15. At
+reset every MR entry holds the code of zero (the all-zero word) and every
+default word holds the code of its kind's reset value. These reset codewords
+are computed at elaboration by a constant function that follows the code
+definition of *Morwong-PHY interface specification*, section SECDED code.
+
+The register file drives the tables through the ports below. The engine,
+driver and safe-state ports of the tables are those of ``mrw_apb_regs`` with
+the same names, and ``safe_regs_fault`` enables the repair described below.
+
+========================= === ===== ====================================
+Port                      Dir Width Meaning
+========================= === ===== ====================================
+``regs_tbl_sel_dflt``     in  1     0 MR table, 1 default table
+``regs_tbl_fsp``          in  3     default-table row
+``regs_tbl_index``        in  7     MR entry or kind
+``regs_tbl_rd``           in  1     APB read in A1
+``regs_tbl_wr``           in  1     APB write in A1
+``regs_tbl_wdata``        in  16    write data
+``tbl_regs_rd_data``      out 16    decoded read data
+``tbl_regs_rd_ue``        out 1     read word uncorrectable
+``tbl_regs_dflt_sbe_inc`` out 4     default words corrected this cycle
+``tbl_regs_mrt_sbe_inc``  out 4     MR words corrected this cycle
+========================= === ===== ====================================
+
+One encoder serves APB writes of both tables. There are 2 + 11 decoders:
+
+* the APB decoder reads the entry named by the decode register in A1;
+* the engine decoder reads ``mrt_cw_q[eng_regs_mrt_rd_idx]`` in the cycle
+  of ``eng_regs_mrt_rd_valid``, and ``regs_eng_mrt_rd_data`` is its output
+  registered in that cycle, so it holds the entry from the next cycle on;
+* eleven row decoders read the row of ``dfi_regs_active_fsp`` every cycle.
+  Their data and uncorrectable flags are registered, so ``regs_drv_dflt``
+  and ``regs_drv_dflt_ue`` follow the active set point and any table write
+  one cycle later. They reset to the kinds' reset values with clear flags.
+
+Single-bit errors
+~~~~~~~~~~~~~~~~~
+
+Every decoder that finds a single-bit error writes the corrected codeword
+back at the end of that cycle. Without the write-back, the row decoders
+would count one error in every cycle. Per entry the priority is: APB write,
+then APB scrub or repair, then engine or row scrub. Two scrubs of one word
+in a cycle carry the same codeword.
+
+SBE_COUNT counts corrected words, not decoder hits. In one cycle the default
+field adds the number of row decoders that corrected a word plus one for an
+APB read that corrected a word outside the active row. An APB read in the
+active row is already counted by its row decoder. The MR field adds one per
+MR decoder that corrected a word, but only one when both corrected the same
+entry.
+Any correction sets ``IRQ_STATUS.SBE``. A word held wrong by a testbench
+``force`` will be counted every cycle until the count saturates, because the
+write-back cannot land.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+An uncorrectable word is reported in the cycle it is decoded, as a
+combinational ``ue_report_t`` with ``ch`` zero:
+
+* ``regs_safe_mrt_ue`` for an engine read (``fsp`` zero, ``index`` the
+  entry) or an APB read of the MR table, where the engine read wins if both
+  occur in one cycle;
+* ``regs_safe_dflt_ue`` for an APB read of the default table (``fsp`` the
+  row, ``index`` the kind).
+
+The APB read answers with PSLVERR and the data bits as stored, since the
+decoder leaves an uncorrectable word unchanged. An uncorrectable word seen by
+a row decoder is not reported here. It reaches the driver through
+``regs_drv_dflt_ue`` and enters the safe state when a load uses it.
+
+A default word found uncorrectable is rewritten with the code of its kind's
+reset value, also while ``CTRL.LOCK`` is 1:
+
+* at the end of A1 of the APB read that found it;
+* for the active row, in every cycle that ``safe_regs_fault`` is high and a
+  row decoder flags it.
+
+The active row is not repaired before the fault is latched, because a
+default load must still see the error to enter the safe state. MR table
+words are not repaired, and software must rewrite them.
+
+Registers
+---------
+
+Hardware events arrive as one-cycle pulses and change a register at the end
+of the cycle they are high, so the change is visible one cycle later.
+
+=============== ================================================================
+Register        Implementation
+=============== ================================================================
+CTRL            LOCK is set by a write with bit 0 high and cleared only by
+                reset. TRACK_EN and GATE_TRACK_EN are plain RW bits.
+STATUS          read straight from ``store_init_done``, ``safe_regs_fault``,
+                ``dfi_regs_hs_busy``, ``dfi_regs_training``,
+                ``dfi_regs_active_fsp`` and ``dfi_regs_complete`` in A1.
+IRQ_STATUS      set by ``safe_regs_fault_set`` (FAULT), ``dfi_regs_job_end``
+                (TRAIN_DONE, and TRAIN_ERR when ``dfi_regs_job_status`` is not
+                JOB_OK), ``dfi_regs_freq_err``, ``dfi_regs_phyupd_timeout`` and
+                any corrected error (SBE). The next value is ``(q & ~w1c) |
+                set``.
+COMMAND         a write with bit 0 high pulses ``regs_safe_clear`` in D.
+FAULT_INFO      read straight from ``safe_regs_fault_info``, which the safe
+                state holds.
+SP_VALID        the next value is ``((q & ~w1c) | dfi_regs_valid_set) &
+                ~(dfi_regs_valid_clr | safe_regs_valid_clr)``.
+TRAIN_STATUS    loaded on ``dfi_regs_job_end`` with ``dfi_regs_step_err``, the
+                timeout flag (status JOB_TIMEOUT), ``dfi_regs_timeout_ch`` (zero
+                without a timeout) and ``dfi_regs_active_fsp``.
+SBE_COUNT       four 8-bit saturating fields. Shadow counts ``store_regs_sbe``,
+                active counts ``drv_regs_sbe``, default and MR count as
+                described under Tables.
+PHYUPD_TIMEOUTS 16-bit saturating count of ``dfi_regs_phyupd_timeout``.
+=============== ================================================================
+
+``regs_irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, decoded from flops
+without a further register.
+
+A write to SBE_COUNT or PHYUPD_TIMEOUTS clears the register, but a field
+that counts in the same cycle takes its incremented value and keeps it.
+This is our reading of the rule that a hardware update wins for the bits it
+changes.
+
+``regs_eng_cfg`` is registered every cycle from the block of
+``dfi_regs_active_fsp`` and from CTRL, so a configuration write reaches the
+engines two cycles after A1 and a set-point change one cycle after
+``dfi_regs_active_fsp`` moves. RATE is not part of it. After reset it holds
+the reset configuration with both tracking enables clear.
+
+Checker
+-------
+
+``mrw_apb_chk`` is bound to every ``mrw_apb_regs`` instance. It asserts
+that the requester holds ``apb_paddr``, ``apb_pwrite`` and ``apb_pwdata``
+while ``apb_psel`` is high without ``apb_pready``, and raises
+``apb_penable`` only after a setup cycle. On the completer side it asserts
+that PSLVERR comes only with PREADY, PREADY only in an access phase and
+never in reset, exactly one wait state outside the shadow range, at least
+three cycles in it, and a shadow request held unchanged until its
+acknowledge and dropped after it.
+
+Decisions
+---------
+
+These rules are not fixed by the interface specification:
+
+* writes commit at the end of A1 and reads sample in A1;
+* refused accesses in the shadow range complete in A1 + 3, other refused
+  accesses with one wait state;
+* single-bit errors in the tables are scrubbed and counted once per word;
+* a clearing write and an increment of one counter field in the same cycle
+  leave the incremented value;
+* default words are repaired at the APB read that finds them and, for the
+  active row, while the fault is latched; MR words are not repaired;
+* TRAIN_STATUS records the active set point at the end of the job and a zero
+  timeout channel when there is no timeout;
+* an engine MR read error wins over an APB MR read error in the same cycle.

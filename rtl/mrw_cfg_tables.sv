@@ -1,0 +1,344 @@
+// SECDED-protected MR table and default table with their read ports and scrubbing.
+module mrw_cfg_tables
+  import mrw_pkg::*;
+#(
+    parameter int unsigned NUM_FSP = 4,
+    parameter int unsigned INC_W   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB access from the register file
+    input  logic                    regs_tbl_sel_dflt,  // 0 MR table, 1 default table
+    input  logic       [ FSP_W-1:0] regs_tbl_fsp,
+    input  logic       [SLOT_W-1:0] regs_tbl_index,     // MR entry or kind
+    input  logic                    regs_tbl_rd,        // read, first access cycle
+    input  logic                    regs_tbl_wr,        // write, first access cycle
+    input  trim_data_t              regs_tbl_wdata,
+    output trim_data_t              tbl_regs_rd_data,
+    output logic                    tbl_regs_rd_ue,
+
+    // Engine MR table read
+    input  logic                       eng_regs_mrt_rd_valid,
+    input  logic       [MRT_IDX_W-1:0] eng_regs_mrt_rd_idx,
+    output mrt_entry_t                 regs_eng_mrt_rd_data,
+
+    // Active default row
+    input  logic       [    FSP_W-1:0] dfi_regs_active_fsp,
+    output trim_data_t [NUM_KINDS-1:0] regs_drv_dflt,
+    output logic       [NUM_KINDS-1:0] regs_drv_dflt_ue,
+
+    // Safe state
+    input  logic       safe_regs_fault,
+    output ue_report_t regs_safe_mrt_ue,
+    output ue_report_t regs_safe_dflt_ue,
+
+    // Corrected single-bit errors this cycle
+    output logic [INC_W-1:0] tbl_regs_dflt_sbe_inc,
+    output logic [INC_W-1:0] tbl_regs_mrt_sbe_inc
+);
+
+  // ---------------------------------------------------------------------
+  // RESET CODEWORDS
+  // ---------------------------------------------------------------------
+  // Worked out at elaboration because the asynchronous reset branch needs constants.
+  function automatic trim_cw_t encode_constant(input trim_data_t data);
+    trim_cw_t    cw;
+    int unsigned next_data;
+    cw        = '0;
+    next_data = 0;
+    for (int unsigned position = 1; position < TRIM_CW_W; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        cw[position] = data[next_data];
+        next_data++;
+      end
+    end
+    for (int unsigned k = 0; (1 << k) < TRIM_CW_W; k++) begin
+      for (int unsigned position = 1; position < TRIM_CW_W; position++) begin
+        if (position != (1 << k) && ((position >> k) & 1) == 1) begin
+          cw[1<<k] = cw[1<<k] ^ cw[position];
+        end
+      end
+    end
+    cw[0] = ^cw[TRIM_CW_W-1:1];
+    return cw;
+  endfunction
+
+  function automatic logic [NUM_KINDS-1:0][TRIM_CW_W-1:0] kind_reset_codewords();
+    logic [NUM_KINDS-1:0][TRIM_CW_W-1:0] table_cw;
+    for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+      table_cw[k] = encode_constant(KIND_RESET_VALUE[k]);
+    end
+    return table_cw;
+  endfunction
+
+  localparam logic [NUM_KINDS-1:0][TRIM_CW_W-1:0] KIND_RESET_CW = kind_reset_codewords();
+  localparam trim_cw_t MRT_RESET_CW = '0;  // the code of zero is zero
+
+  // ---------------------------------------------------------------------
+  // STORED CODEWORDS
+  // ---------------------------------------------------------------------
+  trim_cw_t mrt_cw_q        [MRT_ENTRIES];
+  trim_cw_t dflt_cw_q       [    NUM_FSP] [NUM_KINDS];
+
+  // ---------------------------------------------------------------------
+  // APB PORT
+  // ---------------------------------------------------------------------
+  trim_cw_t apb_write_cw;
+  trim_cw_t apb_read_cw;
+  trim_cw_t apb_fixed_cw;
+  logic     apb_single;
+  logic     apb_double;
+  logic     apb_mrt_write;
+  logic     apb_dflt_write;
+  logic     apb_mrt_single;
+  logic     apb_mrt_double;
+  logic     apb_dflt_single;
+  logic     apb_dflt_double;
+
+  mrw_secded_enc u_write_enc (
+      .enc_data_in     (regs_tbl_wdata),
+      .enc_codeword_out(apb_write_cw)
+  );
+
+  always_comb begin
+    apb_read_cw = mrt_cw_q[regs_tbl_index[MRT_IDX_W-1:0]];
+    if (regs_tbl_sel_dflt) begin
+      apb_read_cw = '0;
+      for (int unsigned f = 0; f < NUM_FSP; f++) begin
+        for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+          if (32'(regs_tbl_fsp) == f && 32'(regs_tbl_index) == k) begin
+            apb_read_cw = dflt_cw_q[f][k];
+          end
+        end
+      end
+    end
+  end
+
+  mrw_secded_dec u_apb_dec (
+      .dec_codeword_in (apb_read_cw),
+      .dec_data_out    (tbl_regs_rd_data),
+      .dec_codeword_out(apb_fixed_cw),
+      .dec_err_single  (apb_single),
+      .dec_err_double  (apb_double)
+  );
+
+  assign tbl_regs_rd_ue  = apb_double;
+  assign apb_mrt_write   = regs_tbl_wr && !regs_tbl_sel_dflt;
+  assign apb_dflt_write  = regs_tbl_wr && regs_tbl_sel_dflt;
+  assign apb_mrt_single  = regs_tbl_rd && !regs_tbl_sel_dflt && apb_single;
+  assign apb_mrt_double  = regs_tbl_rd && !regs_tbl_sel_dflt && apb_double;
+  assign apb_dflt_single = regs_tbl_rd && regs_tbl_sel_dflt && apb_single;
+  assign apb_dflt_double = regs_tbl_rd && regs_tbl_sel_dflt && apb_double;
+
+  // ---------------------------------------------------------------------
+  // ENGINE MR PORT
+  // ---------------------------------------------------------------------
+  trim_cw_t   eng_read_cw;
+  trim_data_t eng_data;
+  trim_cw_t   eng_fixed_cw;
+  logic       eng_single_raw;
+  logic       eng_double_raw;
+  logic       eng_single;
+  logic       eng_double;
+  mrt_entry_t eng_data_q;
+
+  assign eng_read_cw = mrt_cw_q[eng_regs_mrt_rd_idx];
+
+  mrw_secded_dec u_eng_dec (
+      .dec_codeword_in (eng_read_cw),
+      .dec_data_out    (eng_data),
+      .dec_codeword_out(eng_fixed_cw),
+      .dec_err_single  (eng_single_raw),
+      .dec_err_double  (eng_double_raw)
+  );
+
+  assign eng_single = eng_regs_mrt_rd_valid && eng_single_raw;
+  assign eng_double = eng_regs_mrt_rd_valid && eng_double_raw;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_data_q <= '0;
+    end else if (eng_regs_mrt_rd_valid) begin
+      eng_data_q <= eng_data;
+    end
+  end
+
+  assign regs_eng_mrt_rd_data = eng_data_q;
+
+  // ---------------------------------------------------------------------
+  // ACTIVE DEFAULT ROW
+  // ---------------------------------------------------------------------
+  trim_cw_t   [NUM_KINDS-1:0] row_cw;
+  trim_data_t [NUM_KINDS-1:0] row_data;
+  trim_cw_t   [NUM_KINDS-1:0] row_fixed_cw;
+  logic       [NUM_KINDS-1:0] row_single;
+  logic       [NUM_KINDS-1:0] row_double;
+  trim_data_t [NUM_KINDS-1:0] row_data_q;
+  logic       [NUM_KINDS-1:0] row_double_q;
+
+  always_comb begin
+    row_cw = '0;
+    for (int unsigned f = 0; f < NUM_FSP; f++) begin
+      if (32'(dfi_regs_active_fsp) == f) begin
+        for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+          row_cw[k] = dflt_cw_q[f][k];
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_KINDS; k++) begin : g_row_dec
+    mrw_secded_dec u_row_dec (
+        .dec_codeword_in (row_cw[k]),
+        .dec_data_out    (row_data[k]),
+        .dec_codeword_out(row_fixed_cw[k]),
+        .dec_err_single  (row_single[k]),
+        .dec_err_double  (row_double[k])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+        row_data_q[k] <= KIND_RESET_VALUE[k];
+      end
+      row_double_q <= '0;
+    end else begin
+      row_data_q   <= row_data;
+      row_double_q <= row_double;
+    end
+  end
+
+  assign regs_drv_dflt    = row_data_q;
+  assign regs_drv_dflt_ue = row_double_q;
+
+  // ---------------------------------------------------------------------
+  // MR TABLE UPDATE
+  // ---------------------------------------------------------------------
+  // An APB write wins over a scrub of the same entry. Two scrubs of one entry in a
+  // cycle carry the same corrected word.
+  logic     [MRT_ENTRIES-1:0] mrt_load;
+  trim_cw_t [MRT_ENTRIES-1:0] mrt_next;
+
+  always_comb begin
+    for (int unsigned e = 0; e < MRT_ENTRIES; e++) begin
+      mrt_load[e] = 1'b0;
+      mrt_next[e] = apb_write_cw;
+      if (apb_mrt_write && 32'(regs_tbl_index) == e) begin
+        mrt_load[e] = 1'b1;
+      end else if (apb_mrt_single && 32'(regs_tbl_index) == e) begin
+        mrt_load[e] = 1'b1;
+        mrt_next[e] = apb_fixed_cw;
+      end else if (eng_single && 32'(eng_regs_mrt_rd_idx) == e) begin
+        mrt_load[e] = 1'b1;
+        mrt_next[e] = eng_fixed_cw;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < MRT_ENTRIES; e++) begin
+        mrt_cw_q[e] <= MRT_RESET_CW;
+      end
+    end else begin
+      for (int unsigned e = 0; e < MRT_ENTRIES; e++) begin
+        if (mrt_load[e]) begin
+          mrt_cw_q[e] <= mrt_next[e];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // DEFAULT TABLE UPDATE
+  // ---------------------------------------------------------------------
+  // An uncorrectable word is rewritten with its kind's reset value when an APB read
+  // finds it, and for the active row while the fault is latched. The active row is
+  // not repaired earlier because a default load must still see the error to enter
+  // the safe state. The repair ignores CTRL.LOCK.
+  logic     [NUM_FSP-1:0][NUM_KINDS-1:0] dflt_load;
+  trim_cw_t [NUM_FSP-1:0][NUM_KINDS-1:0] dflt_next;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FSP; f++) begin
+      for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+        logic apb_hit;
+        logic row_hit;
+        apb_hit         = (32'(regs_tbl_fsp) == f) && (32'(regs_tbl_index) == k);
+        row_hit         = (32'(dfi_regs_active_fsp) == f);
+        dflt_load[f][k] = 1'b0;
+        dflt_next[f][k] = apb_write_cw;
+        if (apb_dflt_write && apb_hit) begin
+          dflt_load[f][k] = 1'b1;
+        end else if (apb_dflt_double && apb_hit) begin
+          dflt_load[f][k] = 1'b1;
+          dflt_next[f][k] = KIND_RESET_CW[k];
+        end else if (apb_dflt_single && apb_hit) begin
+          dflt_load[f][k] = 1'b1;
+          dflt_next[f][k] = apb_fixed_cw;
+        end else if (row_hit && safe_regs_fault && row_double[k]) begin
+          dflt_load[f][k] = 1'b1;
+          dflt_next[f][k] = KIND_RESET_CW[k];
+        end else if (row_hit && row_single[k]) begin
+          dflt_load[f][k] = 1'b1;
+          dflt_next[f][k] = row_fixed_cw[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NUM_FSP; f++) begin
+        for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+          dflt_cw_q[f][k] <= KIND_RESET_CW[k];
+        end
+      end
+    end else begin
+      for (int unsigned f = 0; f < NUM_FSP; f++) begin
+        for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+          if (dflt_load[f][k]) begin
+            dflt_cw_q[f][k] <= dflt_next[f][k];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // ERROR REPORTS
+  // ---------------------------------------------------------------------
+  always_comb begin
+    regs_safe_mrt_ue = '0;
+    if (eng_double) begin
+      regs_safe_mrt_ue.valid = 1'b1;
+      regs_safe_mrt_ue.index = SLOT_W'(eng_regs_mrt_rd_idx);
+    end else if (apb_mrt_double) begin
+      regs_safe_mrt_ue.valid = 1'b1;
+      regs_safe_mrt_ue.index = regs_tbl_index;
+    end
+  end
+
+  always_comb begin
+    regs_safe_dflt_ue = '0;
+    if (apb_dflt_double) begin
+      regs_safe_dflt_ue.valid = 1'b1;
+      regs_safe_dflt_ue.fsp   = regs_tbl_fsp;
+      regs_safe_dflt_ue.index = regs_tbl_index;
+    end
+  end
+
+  // A word seen by two decoders in one cycle counts once. An APB read of the active
+  // row is also seen by the row decoders, and both MR ports may read one entry.
+  always_comb begin
+    tbl_regs_dflt_sbe_inc = INC_W'(apb_dflt_single && (regs_tbl_fsp != dfi_regs_active_fsp));
+    for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+      tbl_regs_dflt_sbe_inc = tbl_regs_dflt_sbe_inc + INC_W'(row_single[k]);
+    end
+    tbl_regs_mrt_sbe_inc = INC_W'(eng_single) + INC_W'(apb_mrt_single &&
+        !(eng_single && (regs_tbl_index[MRT_IDX_W-1:0] == eng_regs_mrt_rd_idx)));
+  end
+
+endmodule
