@@ -1,0 +1,410 @@
+// Shadow trim banks, one RAM per channel, with the init sweep and a per-bank arbiter.
+module mrw_trim_store
+  import mrw_pkg::*;
+#(
+    parameter int unsigned NUM_CH       = 2,
+    parameter int unsigned LANES_PER_CH = 2,
+    /* verilator lint_off UNUSEDPARAM */  // the store holds codewords and never does delay arithmetic
+    parameter int unsigned TAPS_PER_UI  = 64,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned NUM_FSP      = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic store_init_done,
+
+    // BULK LOAD
+    input  logic                  drv_store_bulk_req,
+    input  logic     [ FSP_W-1:0] drv_store_bulk_fsp,
+    output logic                  store_drv_bulk_valid,
+    output logic     [SLOT_W-1:0] store_drv_bulk_slot,
+    output trim_cw_t [NUM_CH-1:0] store_drv_bulk_cw,
+    output logic                  store_drv_bulk_done,
+
+    // MIRROR WRITES
+    input  logic     [NUM_CH-1:0]             drv_store_mir_valid,
+    input  logic     [ FSP_W-1:0]             drv_store_mir_fsp,
+    input  logic     [NUM_CH-1:0][SLOT_W-1:0] drv_store_mir_slot,
+    input  trim_cw_t [NUM_CH-1:0]             drv_store_mir_cw,
+    output logic     [NUM_CH-1:0]             store_drv_mir_ready,
+
+    // APB SHADOW WINDOW
+    input  logic                    regs_store_req,
+    input  logic                    regs_store_we,
+    input  logic       [  CH_W-1:0] regs_store_ch,
+    input  logic       [ FSP_W-1:0] regs_store_fsp,
+    input  logic       [SLOT_W-1:0] regs_store_slot,
+    input  trim_data_t              regs_store_wdata,
+    output logic                    store_regs_ack,
+    output trim_data_t              store_regs_rdata,
+    output logic                    store_regs_ue,
+    output logic                    store_regs_sbe,
+
+    // FAULTS
+    output ue_report_t store_safe_ue
+);
+
+  localparam int unsigned SLOTS_PER_FSP = SLOTS_PER_LANE * LANES_PER_CH;
+  localparam int unsigned BANK_DEPTH = NUM_FSP * SLOTS_PER_FSP;
+  localparam int unsigned ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned FULL_ADDR_W = FSP_W + SLOT_W;
+  localparam int unsigned WORDS_PER_CH = LANE_WORDS * LANES_PER_CH + CH_WORDS;
+  localparam int unsigned MIR_CNT_W = $clog2(WORDS_PER_CH + 1);
+
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS_PER_FSP - 1);
+  localparam logic [FSP_W-1:0] LAST_FSP = FSP_W'(NUM_FSP - 1);
+  localparam logic [MIR_CNT_W-1:0] MIR_BUDGET = MIR_CNT_W'(WORDS_PER_CH);
+
+  function automatic logic [ADDR_W-1:0] bank_addr(input logic [FSP_W-1:0] fsp,
+                                                  input logic [SLOT_W-1:0] slot);
+    return ADDR_W'(FULL_ADDR_W'(fsp) * FULL_ADDR_W'(SLOTS_PER_FSP) + FULL_ADDR_W'(slot));
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // INIT SWEEP
+  // ---------------------------------------------------------------------
+  logic                    sweep_active_q;
+  logic       [ FSP_W-1:0] sweep_fsp_q;
+  logic       [SLOT_W-1:0] sweep_slot_q;
+  logic                    init_done_q;
+  logic                    sweep_last;
+  trim_kind_e              sweep_kind;
+  trim_data_t              sweep_data;
+
+  assign sweep_last = (sweep_slot_q == LAST_SLOT) && (sweep_fsp_q == LAST_FSP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_slot_q <= '0;
+    end else if (sweep_active_q) begin
+      sweep_slot_q <= (sweep_slot_q == LAST_SLOT) ? '0 : sweep_slot_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_fsp_q <= '0;
+    end else if (sweep_active_q && (sweep_slot_q == LAST_SLOT)) begin
+      sweep_fsp_q <= sweep_last ? '0 : sweep_fsp_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_active_q <= 1'b1;
+      init_done_q    <= 1'b0;
+    end else if (sweep_active_q && sweep_last) begin
+      sweep_active_q <= 1'b0;
+      init_done_q    <= 1'b1;
+    end
+  end
+
+  assign store_init_done = init_done_q;
+
+  always_comb begin
+    sweep_kind = slot_kind(sweep_slot_q);
+    sweep_data = '0;
+    for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
+      if (sweep_kind == trim_kind_e'(kind)) begin
+        sweep_data = KIND_RESET_VALUE[kind];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // BULK STREAM
+  // ---------------------------------------------------------------------
+  logic              bulk_active_q;
+  logic [ FSP_W-1:0] bulk_fsp_q;
+  logic [SLOT_W-1:0] bulk_slot_q;
+  logic              bulk_step;
+  logic              bulk_start;
+
+  // The sweep owns every bank, so the stream waits as a whole.
+  assign bulk_step  = bulk_active_q && !sweep_active_q;
+  assign bulk_start = drv_store_bulk_req && !bulk_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bulk_active_q <= 1'b0;
+    end else if (bulk_start || (bulk_step && (bulk_slot_q == LAST_SLOT))) begin
+      bulk_active_q <= bulk_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bulk_fsp_q <= '0;
+    end else if (bulk_start) begin
+      bulk_fsp_q <= drv_store_bulk_fsp;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bulk_slot_q <= '0;
+    end else if (bulk_start || bulk_step) begin
+      bulk_slot_q <= bulk_start ? '0 : bulk_slot_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // APB REQUEST
+  // ---------------------------------------------------------------------
+  logic                       apb_rd_q;  // access in the RAM read cycle
+  logic                       apb_rd_we_q;
+  logic       [     CH_W-1:0] apb_rd_ch_q;
+  logic       [    FSP_W-1:0] apb_rd_fsp_q;
+  logic       [   SLOT_W-1:0] apb_rd_slot_q;
+  logic                       apb_wait;
+  logic                       apb_bank_valid;
+  logic                       apb_issue;
+  logic       [MIR_CNT_W-1:0] apb_mir_count_q;
+  logic                       apb_mir_spent;
+  trim_cw_t                   apb_enc_cw;
+  trim_cw_t                   shared_enc_cw;
+  trim_data_t                 shared_enc_data;
+
+  // A held request is taken once, so the cycles up to its ack are masked.
+  assign apb_wait       = regs_store_req && !apb_rd_q && !store_regs_ack;
+  assign apb_bank_valid = (32'(regs_store_ch) < NUM_CH);
+
+  // Mirror writes that arrive after the APB access cannot hold it off for
+  // longer than one bank's worth of words, which bounds the APB wait.
+  assign apb_mir_spent  = (apb_mir_count_q == MIR_BUDGET);
+
+  // ---------------------------------------------------------------------
+  // PER-BANK ARBITER
+  // ---------------------------------------------------------------------
+  logic     [NUM_CH-1:0]             apb_target;
+  logic     [NUM_CH-1:0]             bank_sweep;
+  logic     [NUM_CH-1:0]             bank_bulk;
+  logic     [NUM_CH-1:0]             bank_mirror;
+  logic     [NUM_CH-1:0]             bank_apb;
+  logic     [NUM_CH-1:0]             ram_en;
+  logic     [NUM_CH-1:0]             ram_we;
+  logic     [NUM_CH-1:0][ADDR_W-1:0] ram_addr;
+  trim_cw_t [NUM_CH-1:0]             ram_wdata;
+  trim_cw_t [NUM_CH-1:0]             ram_rdata;
+
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      logic apb_here;
+      apb_target[ch] = (regs_store_ch == CH_W'(ch));
+      apb_here = apb_wait && apb_target[ch];
+      bank_sweep[ch] = sweep_active_q;
+      bank_bulk[ch] = bulk_step;
+      bank_mirror[ch] = drv_store_mir_valid[ch] && !bank_sweep[ch] && !bank_bulk[ch]
+                        && !(apb_here && apb_mir_spent);
+      bank_apb[ch] = apb_here && !bank_sweep[ch] && !bank_bulk[ch] && !bank_mirror[ch];
+    end
+  end
+
+  assign store_drv_mir_ready = bank_mirror;
+
+  // An access to a channel beyond the build is acked without touching a bank.
+  assign apb_issue = (|bank_apb) || (apb_wait && !apb_bank_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_mir_count_q <= '0;
+    end else if (apb_issue || !apb_wait) begin
+      apb_mir_count_q <= '0;
+    end else if (|(bank_mirror & apb_target) && !apb_mir_spent) begin
+      apb_mir_count_q <= apb_mir_count_q + 1'b1;
+    end
+  end
+
+  // ENCODER
+  // The sweep and APB writes never meet, because the sweep holds every bank.
+  assign shared_enc_data = sweep_active_q ? sweep_data : regs_store_wdata;
+
+  mrw_secded_enc u_enc (
+      .enc_data_in     (shared_enc_data),
+      .enc_codeword_out(shared_enc_cw)
+  );
+
+  assign apb_enc_cw = shared_enc_cw;
+
+  // RAM PORT MUX
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      ram_en[ch]    = bank_sweep[ch] || bank_bulk[ch] || bank_mirror[ch] || bank_apb[ch];
+      ram_we[ch]    = bank_sweep[ch] || bank_mirror[ch] || (bank_apb[ch] && regs_store_we);
+      ram_addr[ch]  = bank_addr(regs_store_fsp, regs_store_slot);
+      ram_wdata[ch] = apb_enc_cw;
+      if (bank_sweep[ch]) begin
+        ram_addr[ch]  = bank_addr(sweep_fsp_q, sweep_slot_q);
+        ram_wdata[ch] = shared_enc_cw;
+      end else if (bank_bulk[ch]) begin
+        ram_addr[ch] = bank_addr(bulk_fsp_q, bulk_slot_q);
+      end else if (bank_mirror[ch]) begin
+        ram_addr[ch]  = bank_addr(drv_store_mir_fsp, drv_store_mir_slot[ch]);
+        ram_wdata[ch] = drv_store_mir_cw[ch];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // BANKS
+  // ---------------------------------------------------------------------
+  trim_cw_t   [NUM_CH-1:0] dec_cw;
+  trim_data_t [NUM_CH-1:0] dec_data;
+  logic       [NUM_CH-1:0] dec_single;
+  logic       [NUM_CH-1:0] dec_double;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_bank
+    mrw_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(TRIM_CW_W)
+    ) u_ram (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .ram_en   (ram_en[ch]),
+        .ram_we   (ram_we[ch]),
+        .ram_addr (ram_addr[ch]),
+        .ram_wdata(ram_wdata[ch]),
+        .ram_rdata(ram_rdata[ch])
+    );
+
+    mrw_secded_dec u_dec (
+        .dec_codeword_in (ram_rdata[ch]),
+        .dec_data_out    (dec_data[ch]),
+        .dec_codeword_out(dec_cw[ch]),
+        .dec_err_single  (dec_single[ch]),
+        .dec_err_double  (dec_double[ch])
+    );
+  end
+
+  // ---------------------------------------------------------------------
+  // READ CYCLE
+  // ---------------------------------------------------------------------
+  logic              bulk_rd_q;
+  logic [SLOT_W-1:0] bulk_rd_slot_q;
+  logic              bulk_rd_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bulk_rd_q      <= 1'b0;
+      bulk_rd_last_q <= 1'b0;
+    end else begin
+      bulk_rd_q      <= bulk_step;
+      bulk_rd_last_q <= bulk_step && (bulk_slot_q == LAST_SLOT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bulk_rd_slot_q <= '0;
+    end else if (bulk_step) begin
+      bulk_rd_slot_q <= bulk_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_rd_q <= 1'b0;
+    end else begin
+      apb_rd_q <= apb_issue;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_rd_we_q   <= 1'b0;
+      apb_rd_ch_q   <= '0;
+      apb_rd_fsp_q  <= '0;
+      apb_rd_slot_q <= '0;
+    end else if (apb_issue) begin
+      apb_rd_we_q   <= regs_store_we || !apb_bank_valid;
+      apb_rd_ch_q   <= regs_store_ch;
+      apb_rd_fsp_q  <= regs_store_fsp;
+      apb_rd_slot_q <= regs_store_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // DECODE AND REPORT
+  // ---------------------------------------------------------------------
+  logic       [NUM_CH-1:0] bank_read;
+  logic                    apb_read;
+  logic                    bulk_defined;
+  logic                    sbe_any;
+  ue_report_t              ue_next;
+  trim_data_t              apb_rdata;
+  logic                    apb_ue;
+
+  assign apb_read     = apb_rd_q && !apb_rd_we_q;
+  assign bulk_defined = (slot_kind(bulk_rd_slot_q) != KIND_NONE);
+
+  always_comb begin
+    apb_rdata = '0;
+    apb_ue    = 1'b0;
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      bank_read[ch] = bulk_rd_q || (apb_read && (apb_rd_ch_q == CH_W'(ch)));
+      if (apb_read && (apb_rd_ch_q == CH_W'(ch))) begin
+        apb_rdata = dec_data[ch];
+        apb_ue    = dec_double[ch];
+      end
+    end
+  end
+
+  assign sbe_any = |(bank_read & dec_single);
+
+  // Lowest channel first when several banks fail in one cycle
+  always_comb begin
+    ue_next = '0;
+    for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
+      if (bank_read[ch] && dec_double[ch]) begin
+        ue_next.valid = 1'b1;
+        ue_next.ch    = CH_W'(ch);
+        if (bulk_rd_q) begin
+          ue_next.fsp   = bulk_fsp_q;
+          ue_next.index = bulk_rd_slot_q;
+        end else begin
+          ue_next.fsp   = apb_rd_fsp_q;
+          ue_next.index = apb_rd_slot_q;
+        end
+      end
+    end
+  end
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_drv_bulk_valid <= 1'b0;
+      store_drv_bulk_done  <= 1'b0;
+      store_regs_ack       <= 1'b0;
+      store_regs_sbe       <= 1'b0;
+      store_safe_ue        <= '0;
+    end else begin
+      store_drv_bulk_valid <= bulk_rd_q && bulk_defined;
+      store_drv_bulk_done  <= bulk_rd_last_q;
+      store_regs_ack       <= apb_rd_q;
+      store_regs_sbe       <= sbe_any;
+      store_safe_ue        <= ue_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_drv_bulk_slot <= '0;
+      store_drv_bulk_cw   <= '0;
+    end else if (bulk_rd_q) begin
+      store_drv_bulk_slot <= bulk_rd_slot_q;
+      store_drv_bulk_cw   <= dec_cw;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_regs_rdata <= '0;
+      store_regs_ue    <= 1'b0;
+    end else if (apb_rd_q) begin
+      store_regs_rdata <= apb_read ? apb_rdata : '0;
+      store_regs_ue    <= apb_ue;
+    end
+  end
+
+endmodule
