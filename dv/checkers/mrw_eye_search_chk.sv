@@ -1,0 +1,231 @@
+// Probe handshake and result checks for the eye search.
+/* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset on purpose
+module mrw_eye_search_chk
+  import mrw_pkg::*;
+#(
+    parameter int unsigned NUM_UNITS   = 16,
+    parameter int unsigned TAPS_PER_UI = 64
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   seq_eye_clear,
+    input logic                   seq_eye_start,
+    input logic                   eye_seq_probe_valid,
+    input logic                   eye_seq_probe_uniform,
+    input logic   [NUM_UNITS-1:0] eye_seq_probe_mask,
+    input delay_t [NUM_UNITS-1:0] eye_seq_probe_pos,
+    input logic                   seq_eye_probe_ack,
+    input logic                   seq_eye_pass_valid,
+    input logic                   eye_seq_done,
+    input logic   [NUM_UNITS-1:0] eye_seq_found,
+    input delay_t [NUM_UNITS-1:0] eye_seq_center,
+    input logic   [          2:0] passes_q,
+    input logic   [          8:0] coarse_step_q,
+    input logic   [NUM_UNITS-1:0] unit_en_q,
+    input logic   [NUM_UNITS-1:0] found_q,
+    input delay_t [NUM_UNITS-1:0] best_lo_q,
+    input delay_t [NUM_UNITS-1:0] best_hi_q
+);
+
+  function automatic int linear(input delay_t pos);
+    return int'(pos.ui) * int'(TAPS_PER_UI) + int'(pos.tap);
+  endfunction
+
+  function automatic logic all_at_first(input delay_t [NUM_UNITS-1:0] pos);
+    for (int u = 1; u < NUM_UNITS; u++) begin
+      if (pos[u] != pos[0]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic taps_in_range(input logic [NUM_UNITS-1:0] mask,
+                                         input delay_t [NUM_UNITS-1:0] pos);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      if (mask[u] && int'(pos[u].tap) >= int'(TAPS_PER_UI)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  logic restart;
+  assign restart = seq_eye_clear || seq_eye_start;
+
+  // ---------------------------------------------------------------------
+  // PASS PULSES PER PROBE
+  // ---------------------------------------------------------------------
+  logic       acked_q;
+  logic [3:0] pulses_q;
+  logic       probe_valid_q;
+  logic       probe_rise;
+
+  assign probe_rise = eye_seq_probe_valid && !probe_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acked_q       <= 1'b0;
+      pulses_q      <= '0;
+      probe_valid_q <= 1'b0;
+    end else begin
+      probe_valid_q <= eye_seq_probe_valid;
+      if (restart) begin
+        acked_q  <= 1'b0;
+        pulses_q <= '0;
+      end else if (eye_seq_probe_valid && seq_eye_probe_ack) begin
+        acked_q  <= 1'b1;
+        pulses_q <= '0;
+      end else if (probe_rise || eye_seq_done) begin
+        acked_q  <= 1'b0;
+        pulses_q <= '0;
+      end else if (seq_eye_pass_valid && acked_q) begin
+        pulses_q <= pulses_q + 4'd1;
+      end
+    end
+  end
+
+  a_pulses_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      acked_q && (probe_rise || eye_seq_done) |-> pulses_q == {1'b0, passes_q});
+
+  a_no_probe_while_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      eye_seq_probe_valid |-> !(acked_q && pulses_q < {1'b0, passes_q}));
+
+  a_pass_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      seq_eye_pass_valid |-> acked_q && pulses_q < {1'b0, passes_q});
+
+  // ---------------------------------------------------------------------
+  // PROBE OFFER
+  // ---------------------------------------------------------------------
+  a_probe_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye_seq_probe_valid && !seq_eye_probe_ack && !restart |=>
+      eye_seq_probe_valid && $stable(
+      eye_seq_probe_mask
+  ) && $stable(
+      eye_seq_probe_pos
+  ));
+
+  a_probe_dropped_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye_seq_probe_valid && seq_eye_probe_ack |=> !eye_seq_probe_valid);
+
+  a_probe_mask_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye_seq_probe_valid |-> eye_seq_probe_mask != '0 && (eye_seq_probe_mask & ~unit_en_q) == '0);
+
+  a_uniform_probe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye_seq_probe_valid && eye_seq_probe_uniform |->
+      eye_seq_probe_mask == unit_en_q && all_at_first(
+      eye_seq_probe_pos
+  ));
+
+  a_probe_tap_range :
+  assert property (@(posedge clk) disable iff (!rst_n) eye_seq_probe_valid |-> taps_in_range(
+      eye_seq_probe_mask, eye_seq_probe_pos
+  ));
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) eye_seq_done |=> !eye_seq_done);
+
+  a_no_probe_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) eye_seq_done |-> !eye_seq_probe_valid);
+
+  a_found_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye_seq_done |-> (eye_seq_found & ~unit_en_q) == '0);
+
+  // ---------------------------------------------------------------------
+  // EDGES AND CENTRE AGAINST THE CHOSEN RUN
+  // ---------------------------------------------------------------------
+  // found_q rises at the end of the coarse scan, while best_lo_q and
+  // best_hi_q still hold c_k1 and c_k2.
+  delay_t [NUM_UNITS-1:0] run_lo_q;
+  delay_t [NUM_UNITS-1:0] run_hi_q;
+  logic   [NUM_UNITS-1:0] found_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_lo_q     <= '0;
+      run_hi_q     <= '0;
+      found_seen_q <= '0;
+    end else begin
+      found_seen_q <= found_q;
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        if (found_q[u] && !found_seen_q[u]) begin
+          run_lo_q[u] <= best_lo_q[u];
+          run_hi_q[u] <= best_hi_q[u];
+        end
+      end
+    end
+  end
+
+  for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
+    int step;
+    int run_lo;
+    int run_hi;
+    int left;
+    int right;
+    int centre;
+
+    assign step   = int'(coarse_step_q);
+    assign run_lo = linear(run_lo_q[u]);
+    assign run_hi = linear(run_hi_q[u]);
+    assign left   = linear(best_lo_q[u]);
+    assign right  = linear(best_hi_q[u]);
+    assign centre = linear(eye_seq_center[u]);
+
+    a_left_near_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eye_seq_done && eye_seq_found[u] |->
+        left == run_lo || (left <= run_lo && left >= run_lo - step + 1));
+
+    a_right_near_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eye_seq_done && eye_seq_found[u] |->
+        right == run_hi || (right >= run_hi && right <= run_hi + step - 1));
+
+    a_centre_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eye_seq_done && eye_seq_found[u] |-> centre >= left && centre <= right);
+
+    a_centre_is_midpoint :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eye_seq_done && eye_seq_found[u] |->
+        centre == (left + right) / 2 && int'(eye_seq_center[u].tap) < int'(TAPS_PER_UI));
+
+    a_centre_zero_unfound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eye_seq_done && !eye_seq_found[u] |-> eye_seq_center[u] == '0);
+  end
+
+endmodule
+
+bind mrw_eye_search mrw_eye_search_chk #(
+    .NUM_UNITS  (NUM_UNITS),
+    .TAPS_PER_UI(TAPS_PER_UI)
+) u_eye_search_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .seq_eye_clear        (seq_eye_clear),
+    .seq_eye_start        (seq_eye_start),
+    .eye_seq_probe_valid  (eye_seq_probe_valid),
+    .eye_seq_probe_uniform(eye_seq_probe_uniform),
+    .eye_seq_probe_mask   (eye_seq_probe_mask),
+    .eye_seq_probe_pos    (eye_seq_probe_pos),
+    .seq_eye_probe_ack    (seq_eye_probe_ack),
+    .seq_eye_pass_valid   (seq_eye_pass_valid),
+    .eye_seq_done         (eye_seq_done),
+    .eye_seq_found        (eye_seq_found),
+    .eye_seq_center       (eye_seq_center),
+    .passes_q             (passes_q),
+    .coarse_step_q        (coarse_step_q),
+    .unit_en_q            (unit_en_q),
+    .found_q              (found_q),
+    .best_lo_q            (best_lo_q),
+    .best_hi_q            (best_hi_q)
+);
