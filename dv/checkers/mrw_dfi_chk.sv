@@ -1,0 +1,255 @@
+// DFI handshake, update-window and trim-change rules, bound into mrw_top.
+module mrw_dfi_chk
+  import mrw_pkg::*;
+#(
+    parameter  int unsigned NUM_CH       = 2,
+    parameter  int unsigned LANES_PER_CH = 2,
+    parameter  int unsigned NUM_FSP      = 4,
+    localparam int unsigned TRIM_LAG     = 4,  // cycles from an allowed cause to the trim bus
+    localparam int unsigned UPD_CNT_W    = 12
+) (
+    input logic clk,
+    input logic rst_n_sync,
+
+    // DFI PORTS
+    input logic                   dfi_init_start,
+    input logic                   dfi_init_complete,
+    input logic [NUM_CH-1:0]      dfi_phyupd_req,
+    input logic [NUM_CH-1:0][1:0] dfi_phyupd_type,
+    input logic [NUM_CH-1:0]      dfi_phyupd_ack,
+    input logic [NUM_CH-1:0]      dfi_ctrlupd_req,
+    input logic [NUM_CH-1:0]      dfi_ctrlupd_ack,
+
+    // INTERNAL
+    input logic [   NUM_CH-1:0] eng_dfi_phyupd_req,
+    input logic [   NUM_CH-1:0] eng_dfi_step_pending,
+    input logic                 dfi_eng_hs_busy,
+    input logic                 dfi_drv_train_open,
+    input logic [   NUM_CH-1:0] dfi_drv_win_open,
+    input logic                 dfi_regs_phyupd_timeout,
+    input logic [UPD_CNT_W-1:0] regs_dfi_tphyupd_resp,
+    input logic [UPD_CNT_W-1:0] regs_dfi_tctrlupd_max,
+    input logic [  NUM_FSP-1:0] regs_dfi_sp_valid,
+    input logic [    FSP_W-1:0] dfi_regs_active_fsp,
+    input logic                 safe_fault,
+    input logic                 safe_drv_load_dflt,
+
+    // TRIM BUS
+    input logic [NUM_CH-1:0][            15:0]             trim_ca_dly,
+    input logic [NUM_CH-1:0][LANES_PER_CH-1:0][15:0]       trim_wl_dqs,
+    input logic [NUM_CH-1:0][LANES_PER_CH-1:0][15:0]       trim_gate,
+    input logic [NUM_CH-1:0][LANES_PER_CH-1:0][ 6:0]       trim_rd_vref,
+    input logic [NUM_CH-1:0][LANES_PER_CH-1:0][ 7:0][15:0] trim_rd_dq,
+    input logic [NUM_CH-1:0][LANES_PER_CH-1:0][ 7:0][15:0] trim_wr_dq
+);
+
+  // HANDSHAKE
+  logic first_complete_q;  // the first init has completed
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      first_complete_q <= 1'b0;
+    end else if (dfi_init_complete) begin
+      first_complete_q <= 1'b1;
+    end
+  end
+
+  // complete is a flop, so its rise follows a cycle in which start was low
+  a_complete_not_under_start :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) $rose(
+      dfi_init_complete
+  ) && first_complete_q |-> $past(
+      !dfi_init_start
+  ))
+  else $error("dfi_init_complete rose while dfi_init_start was high");
+
+  a_complete_drops :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) $rose(
+      dfi_init_start
+  ) && dfi_init_complete |=> !dfi_init_complete)
+  else $error("dfi_init_complete did not drop the cycle after dfi_init_start rose");
+
+  // Checked from the edge after reset is seen, because a simulation that starts
+  // with reset already low gives the flops no reset edge before the first clock.
+  a_complete_low_in_reset :
+  assert property (@(posedge clk) !rst_n_sync |=> !dfi_init_complete && dfi_phyupd_req == '0 &&
+                   dfi_ctrlupd_ack == '0)
+  else $error("DFI outputs active in reset");
+
+  a_phyupd_type_zero :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) dfi_phyupd_type == '0)
+  else $error("dfi_phyupd_type is not zero");
+
+  // UPDATE WINDOWS
+  logic [MAX_FSP-1:0] sp_valid_wide;
+  logic               active_valid;
+
+  assign sp_valid_wide = MAX_FSP'(regs_dfi_sp_valid);
+  assign active_valid  = sp_valid_wide[dfi_regs_active_fsp];
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
+    logic [UPD_CNT_W:0] phyupd_wait_q;
+    logic [UPD_CNT_W:0] ctrlupd_ack_q;
+
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        phyupd_wait_q <= '0;
+        ctrlupd_ack_q <= '0;
+      end else begin
+        phyupd_wait_q <= (dfi_phyupd_req[ch] && !dfi_phyupd_ack[ch]) ? phyupd_wait_q + 1'b1 : '0;
+        ctrlupd_ack_q <= dfi_ctrlupd_ack[ch] ? ctrlupd_ack_q + 1'b1 : '0;
+      end
+    end
+
+    a_phyupd_raise :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) $rose(
+        dfi_phyupd_req[ch]
+    ) |-> $past(
+        eng_dfi_phyupd_req[ch] && !dfi_init_start && !dfi_eng_hs_busy && !safe_fault && active_valid
+    ))
+    else
+      $error(
+          "phyupd_req of channel %0d raised without a tracker request or inside a handshake", ch
+      );
+
+    a_phyupd_held :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) $fell(
+        dfi_phyupd_req[ch]
+    ) |-> $past(
+        dfi_phyupd_ack[ch]
+    ) || dfi_regs_phyupd_timeout || $past(
+        dfi_init_start
+    ) || $past(
+        safe_fault
+    ) || $past(
+        !eng_dfi_phyupd_req[ch]
+    ) || $past(
+        dfi_eng_hs_busy
+    ) || $past(
+        !active_valid
+    ))
+    else $error("phyupd_req of channel %0d dropped before ack or timeout", ch);
+
+    a_phyupd_resp_bound :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        phyupd_wait_q <= {1'b0, (regs_dfi_tphyupd_resp == '0) ? UPD_CNT_W'(1) : regs_dfi_tphyupd_resp})
+    else $error("phyupd_req of channel %0d waited longer than TPHYUPD_RESP", ch);
+
+    a_ctrlupd_ack_raise :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) $rose(
+        dfi_ctrlupd_ack[ch]
+    ) |-> $past(
+        dfi_ctrlupd_req[ch] && eng_dfi_step_pending[ch] && !dfi_init_start &&
+                                     !dfi_eng_hs_busy && !safe_fault && active_valid
+    ))
+    else $error("ctrlupd_ack of channel %0d raised without a request and a pending step", ch);
+
+    // A controller that drops the request under ack sees the ack fall in the next cycle.
+    a_ctrlupd_ack_with_req :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        dfi_ctrlupd_ack[ch] && !dfi_ctrlupd_req[ch] |=> !dfi_ctrlupd_ack[ch])
+    else $error("ctrlupd_ack of channel %0d outlived ctrlupd_req", ch);
+
+    a_ctrlupd_max :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        ctrlupd_ack_q <= {1'b0, (regs_dfi_tctrlupd_max == '0) ? UPD_CNT_W'(1) : regs_dfi_tctrlupd_max})
+    else $error("ctrlupd_ack of channel %0d held longer than TCTRLUPD_MAX", ch);
+
+    a_window_closed_in_handshake :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        dfi_eng_hs_busy |-> !dfi_drv_win_open[ch])
+    else $error("window of channel %0d open during a handshake", ch);
+  end
+
+  // TRIM CHANGES
+  logic [NUM_CH-1:0][TRIM_LAG-1:0] allowed_history_q;
+  logic [NUM_CH-1:0]               allowed_now;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_trim
+    logic [$bits(
+trim_ca_dly[ch]
+    ) + $bits(
+trim_wl_dqs[ch]
+    ) + $bits(
+trim_gate[ch]
+    ) +
+           $bits(
+trim_rd_vref[ch]
+    ) + $bits(
+trim_rd_dq[ch]
+    ) + $bits(
+trim_wr_dq[ch]
+    ) - 1:0] trims;
+
+    assign trims = {
+      trim_ca_dly[ch],
+      trim_wl_dqs[ch],
+      trim_gate[ch],
+      trim_rd_vref[ch],
+      trim_rd_dq[ch],
+      trim_wr_dq[ch]
+    };
+
+    // window taken from the DFI ports, not from the unit's own grant
+    assign allowed_now[ch] = (dfi_phyupd_req[ch] && dfi_phyupd_ack[ch]) ||
+        (dfi_ctrlupd_req[ch] && dfi_ctrlupd_ack[ch]) || dfi_eng_hs_busy || dfi_drv_train_open ||
+        safe_drv_load_dflt;
+
+    // The previous value is kept in a flop of its own, because $stable on a
+    // slice inside this generate loop compared the wrong channel in Verilator.
+    logic [$bits(trims)-1:0] trims_q;
+    logic                    trims_known_q;
+
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        allowed_history_q[ch] <= '0;
+        trims_q               <= '0;
+        trims_known_q         <= 1'b0;
+      end else begin
+        allowed_history_q[ch] <= {allowed_history_q[ch][TRIM_LAG-2:0], allowed_now[ch]};
+        trims_q               <= trims;
+        trims_known_q         <= 1'b1;
+      end
+    end
+
+    a_trim_change_allowed :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        trims_known_q && (trims != trims_q) |-> allowed_now[ch] || (allowed_history_q[ch] != '0))
+    else $error("trims of channel %0d changed outside a window, handshake or safe-state load", ch);
+  end
+
+endmodule
+
+bind mrw_top mrw_dfi_chk #(
+    .NUM_CH      (NUM_CH),
+    .LANES_PER_CH(LANES_PER_CH),
+    .NUM_FSP     (NUM_FSP)
+) u_dfi_chk (
+    .clk                    (clk),
+    .rst_n_sync             (rst_n_sync),
+    .dfi_init_start         (dfi_init_start),
+    .dfi_init_complete      (dfi_init_complete),
+    .dfi_phyupd_req         (dfi_phyupd_req),
+    .dfi_phyupd_type        (dfi_phyupd_type),
+    .dfi_phyupd_ack         (dfi_phyupd_ack),
+    .dfi_ctrlupd_req        (dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack        (dfi_ctrlupd_ack),
+    .eng_dfi_phyupd_req     (eng_dfi_phyupd_req),
+    .eng_dfi_step_pending   (eng_dfi_step_pending),
+    .dfi_eng_hs_busy        (dfi_eng_hs_busy),
+    .dfi_drv_train_open     (dfi_drv_train_open),
+    .dfi_drv_win_open       (dfi_drv_win_open),
+    .dfi_regs_phyupd_timeout(dfi_regs_phyupd_timeout),
+    .regs_dfi_tphyupd_resp  (regs_dfi_tphyupd_resp),
+    .regs_dfi_tctrlupd_max  (regs_dfi_tctrlupd_max),
+    .regs_dfi_sp_valid      (regs_dfi_sp_valid),
+    .dfi_regs_active_fsp    (dfi_regs_active_fsp),
+    .safe_fault             (safe_fault),
+    .safe_drv_load_dflt     (safe_drv_load_dflt),
+    .trim_ca_dly            (trim_ca_dly),
+    .trim_wl_dqs            (trim_wl_dqs),
+    .trim_gate              (trim_gate),
+    .trim_rd_vref           (trim_rd_vref),
+    .trim_rd_dq             (trim_rd_dq),
+    .trim_wr_dq             (trim_wr_dq)
+);
