@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/unit/mrw_eye_tb.sv
