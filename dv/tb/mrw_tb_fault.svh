@@ -1,0 +1,4 @@
+  // FAULT TESTS
+  task automatic fault_tests(input string name, output bit ran);
+    ran = 1'b0;
+  endtask
