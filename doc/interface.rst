@@ -448,6 +448,23 @@ The job, for a sampled index ``f``:
 Safe-state entry during a job ends the job at once: the defaults of the
 active set point are loaded and the handshake completes.
 
+Recovery commands. A job ended by safe-state entry or by a step limit, and
+every handshake while the fault is latched, may leave the DRAM in a training
+mode or at a trial Vref. Before ``dfi_init_complete`` rises in these cases,
+a recovery sequencer outside the engines sends, for every channel in
+ascending order, MRWs of the CBT_EXIT and WL_EXIT entries and then the CA
+Vref and write Vref MRWs with the target's default codes. A command that
+was on offer when the engines stopped stays on offer until it is taken, and
+the recovery commands follow it. If a command is not taken within
+``STEP_LIMIT`` cycles, it stays on offer, the remaining recovery commands are
+skipped, ``TRAIN_STATUS.timeout`` is set and the handshake completes.
+
+Closing pass on restore. After the restore MRWs, a bulk-load handshake runs
+the closing pass of the training (a fine gate re-centre over a range that
+covers the drift since the set point was last active, then the oscillator
+correction), so traffic does not start with the drift accumulated while the
+set point was inactive.
+
 Restore routine. For each channel in ascending order: an MRW with the
 CA_VREF entry's address and ``{opcode[7], CA_VREF word[6:0]}``, then an MRW
 with the WR_VREF entry's address and ``{opcode[7], WR_VREF word[6:0]}``, each
@@ -533,8 +550,12 @@ the minimum run in taps.
    the right edge is ``c_k2``.
 5. Centre. ``floor((left + right) / 2)``, written back in split form.
 
-A scan position below 0 is not probed and counts as a fail. The
-configuration must keep every other position at or below ``256 * T - 1``.
+A scan position below 0 is not probed and counts as a fail. A fine-scan
+probe in which no unit has a position at or above 0 is skipped. The
+configuration must keep every other position at or below ``256 * T - 1``,
+and ``MIN_RUN``, ``GATE_POINTS`` and ``COARSE_STEP`` at 1 or more, with
+``COARSE_STEP`` at most ``T``; the search result is not specified for other
+values.
 
 Read gate step
 ~~~~~~~~~~~~~~
@@ -580,7 +601,11 @@ decode:
 3. latch the fault, with its cause and location in ``FAULT_INFO``, and raise
    ``fault`` and ``IRQ_STATUS.FAULT``;
 4. clear ``SP_VALID`` of the active set point and of every set point that
-   was active during the previous 8 cycles.
+   was active during the previous 8 cycles;
+5. for an uncorrectable shadow or default-table word, overwrite the word
+   with the encoded reset value of its kind (also while ``CTRL.LOCK`` is set)
+   and clear ``SP_VALID`` of the set point that owns a failing shadow word, so
+   a clear and a retrain can recover without a reset.
 
 The block then holds: no training, tracking or window request. Every
 handshake while the fault is latched loads the target's defaults and
