@@ -1,0 +1,1 @@
+dv/smoke/mrw_secded_tb.sv

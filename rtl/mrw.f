@@ -1,0 +1,20 @@
+rtl/mrw_pkg.sv
+rtl/mrw_ucode_pkg.sv
+rtl/mrw_rst_sync.sv
+rtl/mrw_secded_enc.sv
+rtl/mrw_secded_dec.sv
+rtl/mrw_ram_sp.sv
+rtl/mrw_cfg_tables.sv
+rtl/mrw_apb_regs.sv
+rtl/mrw_trim_store.sv
+rtl/mrw_trim_driver.sv
+rtl/mrw_recovery.sv
+rtl/mrw_dfi_ctrl.sv
+rtl/mrw_safe_state.sv
+rtl/mrw_pattern.sv
+rtl/mrw_eye_search.sv
+rtl/mrw_train_seq.sv
+rtl/mrw_drift_track.sv
+rtl/mrw_train_engine.sv
+rtl/mrw_lockstep.sv
+rtl/mrw_top.sv

@@ -1,0 +1,3 @@
++define+MRW_MACROS
+rtl/sim/fakeram7_256x32.sv
+-f rtl/mrw.f
