@@ -44,6 +44,12 @@ module mrw_dfi_ctrl
     output logic              dfi_drv_mirror_all,
     input  logic              drv_dfi_mirror_idle,
 
+    // RECOVERY
+    output logic            dfi_rec_start,
+    input  logic            rec_dfi_done,
+    input  logic            rec_dfi_timeout,
+    input  logic [CH_W-1:0] rec_dfi_timeout_ch,
+
     // TRIM STORE
     input logic store_init_done,
 
@@ -86,7 +92,7 @@ module mrw_dfi_ctrl
     HS_MIRROR       = 4'd10,
     HS_LOAD_TIMEOUT = 4'd11,
     HS_FINISH       = 4'd12,
-    HS_ABORT_BULK   = 4'd13   // fault during a bulk load, defaults follow its last word
+    HS_RECOVER      = 4'd13
   } hs_state_e;
 
   // HANDSHAKE REGISTERS
@@ -110,10 +116,24 @@ module mrw_dfi_ctrl
   logic                         fault_path_d;
   logic                         train_open_q;
   logic                         train_open_d;
+  logic                         recover_q;  // job ended by the safe state or a step limit
+  logic                         recover_d;
+  logic                         recovered_q;  // recovery MRWs sent in this handshake
+  logic                         recovered_d;
+  logic                         job_reported_q;  // dfi_regs_job_end pulsed in this handshake
+  logic                         job_reported_d;
+  logic                         bulk_open_q;  // bulk stream not yet ended
+  logic                         bulk_open_d;
+  logic                         bulk_cut_q;  // that stream was cut by an abort
+  logic                         bulk_cut_d;
+  logic                         bulk_late_q;  // a cut stream ran without the freeze
+  logic                         bulk_late_d;
 
   // HANDSHAKE PULSES
   logic                         job_start_q;
   logic                         job_start_d;
+  logic                         rec_start_q;
+  logic                         rec_start_d;
   logic                         load_dflt_q;
   logic                         load_dflt_d;
   logic                         load_bulk_q;
@@ -147,6 +167,7 @@ module mrw_dfi_ctrl
   logic                         active_valid;
   logic                         hs_busy;
   logic                         job_abort;
+  logic                         recover_wanted;
 
   assign sp_valid_wide     = MAX_FSP'(regs_dfi_sp_valid);
   assign target_onehot     = NUM_FSP'(1) << hs_target_q[FSP_W-1:0];
@@ -156,6 +177,9 @@ module mrw_dfi_ctrl
   assign target_valid      = sp_valid_wide[hs_target_q[FSP_W-1:0]];
   assign active_valid      = sp_valid_wide[active_fsp_q];
   assign hs_busy           = (hs_state_q != HS_BOOT) && (hs_state_q != HS_IDLE);
+
+  // A fault latched at any point of an in-range handshake asks for recovery.
+  assign recover_wanted    = (recover_q || (safe_fault && target_in_range)) && !recovered_q;
 
   // A fault that was latched when the job was chosen is not an abort.
   always_comb begin
@@ -180,8 +204,15 @@ module mrw_dfi_ctrl
     job_d            = job_q;
     fault_path_d     = fault_path_q;
     train_open_d     = 1'b0;
+    recover_d        = recover_q;
+    recovered_d      = recovered_q;
+    job_reported_d   = job_reported_q;
+    bulk_open_d      = bulk_open_q && !drv_dfi_load_done;
+    bulk_cut_d       = bulk_cut_q;
+    bulk_late_d      = bulk_late_q || (bulk_cut_q && bulk_open_q && !safe_fault);
 
     job_start_d      = 1'b0;
+    rec_start_d      = 1'b0;
     load_dflt_d      = 1'b0;
     load_bulk_d      = 1'b0;
     load_ch_mask_d   = load_ch_mask_q;
@@ -225,6 +256,9 @@ module mrw_dfi_ctrl
       end
 
       HS_SELECT: begin
+        recover_d      = 1'b0;
+        recovered_d    = 1'b0;
+        job_reported_d = 1'b0;
         if (!target_in_range) begin
           freq_err_d = 1'b1;
           hs_state_d = HS_FINISH;
@@ -233,8 +267,9 @@ module mrw_dfi_ctrl
         end
       end
 
+      // A bulk stream cut short by an earlier abort must end first.
       HS_DRAIN: begin
-        if (drv_dfi_mirror_idle) begin
+        if (drv_dfi_mirror_idle && !bulk_open_q) begin
           active_fsp_d = hs_target_q[FSP_W-1:0];
           wait_d       = SETTLE_WAIT;
           hs_state_d   = HS_SETTLE;
@@ -247,6 +282,7 @@ module mrw_dfi_ctrl
           load_ch_mask_d = all_channels;
           if (safe_fault) begin
             fault_path_d = 1'b1;
+            recover_d    = 1'b1;
             job_d        = JOB_NONE;
             load_dflt_d  = 1'b1;
             hs_state_d   = HS_LOAD_DFLT;
@@ -254,6 +290,9 @@ module mrw_dfi_ctrl
             fault_path_d = 1'b0;
             job_d        = JOB_RESTORE;
             load_bulk_d  = 1'b1;
+            bulk_open_d  = 1'b1;
+            bulk_cut_d   = 1'b0;
+            bulk_late_d  = 1'b0;
             hs_state_d   = HS_LOAD_BULK;
           end else begin
             fault_path_d = 1'b0;
@@ -266,6 +305,7 @@ module mrw_dfi_ctrl
 
       HS_LOAD_DFLT: begin
         if (job_abort) begin
+          recover_d  = 1'b1;
           hs_state_d = HS_FINISH;
         end else if (drv_dfi_load_done) begin
           if (job_q == JOB_TRAIN) begin
@@ -278,9 +318,13 @@ module mrw_dfi_ctrl
         end
       end
 
+      // The driver drops bulk words while frozen, so the safe-state load alone
+      // leaves the defaults. The stream itself runs on and is waited for in FINISH.
       HS_LOAD_BULK: begin
         if (job_abort) begin
-          hs_state_d = HS_ABORT_BULK;
+          recover_d  = 1'b1;
+          bulk_cut_d = 1'b1;
+          hs_state_d = HS_FINISH;
         end else if (drv_dfi_load_done) begin
           job_start_d = 1'b1;
           hs_state_d  = HS_JOB;
@@ -291,15 +335,18 @@ module mrw_dfi_ctrl
         train_open_d = (job_q == JOB_TRAIN);
         if (job_abort) begin
           train_open_d = 1'b0;
+          recover_d    = 1'b1;
           hs_state_d   = HS_FINISH;
         end else if (eng_dfi_job_done) begin
           train_open_d = 1'b0;
           if (job_q == JOB_TRAIN) begin
-            job_end_d    = 1'b1;
-            job_status_d = eng_dfi_job_status;
-            step_err_d   = eng_dfi_step_err;
-            timeout_ch_d = eng_dfi_timeout_ch;
+            job_end_d      = 1'b1;
+            job_reported_d = 1'b1;
+            job_status_d   = eng_dfi_job_status;
+            step_err_d     = eng_dfi_step_err;
+            timeout_ch_d   = eng_dfi_timeout_ch;
             if (eng_dfi_job_status == JOB_TIMEOUT) begin
+              recover_d      = 1'b1;
               load_ch_mask_d = timeout_ch_onehot;
               load_dflt_d    = 1'b1;
               hs_state_d     = HS_LOAD_TIMEOUT;
@@ -316,6 +363,7 @@ module mrw_dfi_ctrl
 
       HS_MIRROR: begin
         if (job_abort) begin
+          recover_d  = 1'b1;
           hs_state_d = HS_FINISH;
         end else if (wait_q == '0 && drv_dfi_mirror_idle) begin
           valid_set_d = target_onehot;
@@ -325,6 +373,7 @@ module mrw_dfi_ctrl
 
       HS_LOAD_TIMEOUT: begin
         if (job_abort) begin
+          recover_d  = 1'b1;
           hs_state_d = HS_FINISH;
         end else if (drv_dfi_load_done) begin
           valid_clr_d = target_onehot;
@@ -332,26 +381,45 @@ module mrw_dfi_ctrl
         end
       end
 
-      // The store keeps streaming after the safe-state load, so the late bulk
-      // words are overwritten with defaults once the bulk load has ended.
-      HS_ABORT_BULK: begin
-        if (drv_dfi_load_done) begin
+      // A fault cleared before the end of a cut bulk stream lets its late words
+      // land, so the defaults are loaded once more in that case only.
+      HS_FINISH: begin
+        if (bulk_open_q) begin
+          hs_state_d = HS_FINISH;
+        end else if (bulk_late_q) begin
+          bulk_cut_d     = 1'b0;
+          bulk_late_d    = 1'b0;
           fault_path_d   = 1'b1;
           job_d          = JOB_NONE;
           load_ch_mask_d = all_channels;
           load_dflt_d    = 1'b1;
           hs_state_d     = HS_LOAD_DFLT;
-        end
-      end
-
-      // The first init completes at once, a frequency change only with start low.
-      HS_FINISH: begin
-        if (!first_done_q || !dfi_init_start) begin
+        end else if (recover_wanted) begin
+          rec_start_d = 1'b1;
+          hs_state_d  = HS_RECOVER;
+        end else if (!first_done_q || !dfi_init_start) begin
           complete_d   = 1'b1;
           first_done_d = 1'b1;
           fault_path_d = 1'b0;
+          bulk_cut_d   = 1'b0;
+          bulk_late_d  = 1'b0;
           job_d        = JOB_NONE;
           hs_state_d   = HS_IDLE;
+        end
+      end
+
+      // A timeout here is reported as a job timeout unless the job already was.
+      HS_RECOVER: begin
+        if (rec_dfi_done) begin
+          recovered_d = 1'b1;
+          if (rec_dfi_timeout && !job_reported_q) begin
+            job_end_d      = 1'b1;
+            job_reported_d = 1'b1;
+            job_status_d   = JOB_TIMEOUT;
+            step_err_d     = '0;
+            timeout_ch_d   = rec_dfi_timeout_ch;
+          end
+          hs_state_d = HS_FINISH;
         end
       end
 
@@ -371,7 +439,14 @@ module mrw_dfi_ctrl
       job_q            <= JOB_NONE;
       fault_path_q     <= 1'b0;
       train_open_q     <= 1'b0;
+      recover_q        <= 1'b0;
+      recovered_q      <= 1'b0;
+      job_reported_q   <= 1'b0;
+      bulk_open_q      <= 1'b0;
+      bulk_cut_q       <= 1'b0;
+      bulk_late_q      <= 1'b0;
       job_start_q      <= 1'b0;
+      rec_start_q      <= 1'b0;
       load_dflt_q      <= 1'b0;
       load_bulk_q      <= 1'b0;
       load_ch_mask_q   <= '0;
@@ -394,7 +469,14 @@ module mrw_dfi_ctrl
       job_q            <= job_d;
       fault_path_q     <= fault_path_d;
       train_open_q     <= train_open_d;
+      recover_q        <= recover_d;
+      recovered_q      <= recovered_d;
+      job_reported_q   <= job_reported_d;
+      bulk_open_q      <= bulk_open_d;
+      bulk_cut_q       <= bulk_cut_d;
+      bulk_late_q      <= bulk_late_d;
       job_start_q      <= job_start_d;
+      rec_start_q      <= rec_start_d;
       load_dflt_q      <= load_dflt_d;
       load_bulk_q      <= load_bulk_d;
       load_ch_mask_q   <= load_ch_mask_d;
@@ -516,6 +598,7 @@ module mrw_dfi_ctrl
   assign dfi_ctrlupd_ack = ctrlupd_ack_q;
 
   assign dfi_eng_job_start = job_start_q;
+  assign dfi_rec_start = rec_start_q;
   assign dfi_eng_job = job_q;
   assign dfi_eng_hs_busy = hs_busy;
   assign dfi_eng_win_grant = window_open;

@@ -153,6 +153,7 @@ module mrw_top
   logic                                    store_regs_ue;
   logic                                    store_regs_sbe;
   ue_report_t                              store_safe_ue;
+  ue_report_t                              safe_store_repair;
 
   // REGISTERS
   logic        [    FSP_W-1:0]             dfi_regs_active_fsp;
@@ -184,6 +185,24 @@ module mrw_top
   logic                                    safe_fault;
   logic        [    FSP_W-1:0]             dfi_safe_active_fsp;
 
+  // RECOVERY AND COMMAND PORT
+  logic                                    dfi_rec_start;
+  logic                                    rec_dfi_done;
+  logic                                    rec_dfi_timeout;
+  logic        [     CH_W-1:0]             rec_dfi_timeout_ch;
+  logic                                    rec_regs_mrt_rd_valid;
+  logic        [MRT_IDX_W-1:0]             rec_regs_mrt_rd_idx;
+  logic                                    rec_eng_cmd_ready;
+  logic                                    rec_cmd_sel;
+  logic                                    rec_cmd_valid;
+  cmd_req_t                                rec_cmd_req;
+  logic        [   BEAT_W-1:0]             rec_cmd_data;
+  logic                                    mux_regs_mrt_rd_valid;  // engine or recovery
+  logic        [MRT_IDX_W-1:0]             mux_regs_mrt_rd_idx;
+  logic                                    mux_cmd_valid;
+  cmd_req_t                                mux_cmd_req;
+  logic        [   BEAT_W-1:0]             mux_cmd_data;
+
   // REGISTER FILE
   mrw_apb_regs #(
       .NUM_CH      (NUM_CH),
@@ -204,8 +223,8 @@ module mrw_top
       .apb_pready             (apb_pready),
       .apb_pslverr            (apb_pslverr),
       .regs_eng_cfg           (regs_eng_cfg),
-      .eng_regs_mrt_rd_valid  (eng_regs_mrt_rd_valid),
-      .eng_regs_mrt_rd_idx    (eng_regs_mrt_rd_idx),
+      .eng_regs_mrt_rd_valid  (mux_regs_mrt_rd_valid),
+      .eng_regs_mrt_rd_idx    (mux_regs_mrt_rd_idx),
       .regs_eng_mrt_rd_data   (regs_eng_mrt_rd_data),
       .regs_drv_dflt          (regs_drv_dflt),
       .regs_drv_dflt_ue       (regs_drv_dflt_ue),
@@ -260,6 +279,7 @@ module mrw_top
   ) u_trim_store (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
+      .safe_store_repair   (safe_store_repair),
       .store_init_done     (store_init_done),
       .drv_store_bulk_req  (drv_store_bulk_req),
       .drv_store_bulk_fsp  (drv_store_bulk_fsp),
@@ -372,6 +392,10 @@ module mrw_top
       .drv_dfi_load_done      (drv_dfi_load_done),
       .dfi_drv_mirror_all     (dfi_drv_mirror_all),
       .drv_dfi_mirror_idle    (drv_dfi_mirror_idle),
+      .dfi_rec_start          (dfi_rec_start),
+      .rec_dfi_done           (rec_dfi_done),
+      .rec_dfi_timeout        (rec_dfi_timeout),
+      .rec_dfi_timeout_ch     (rec_dfi_timeout_ch),
       .store_init_done        (store_init_done),
       .regs_dfi_sp_valid      (regs_dfi_sp_valid),
       .dfi_regs_active_fsp    (dfi_regs_active_fsp),
@@ -397,6 +421,7 @@ module mrw_top
   ) u_safe_state (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
+      .safe_store_repair   (safe_store_repair),
       .ls_safe_mismatch    (ls_safe_mismatch),
       .store_safe_ue       (store_safe_ue),
       .drv_safe_active_ue  (drv_safe_active_ue),
@@ -435,7 +460,7 @@ module mrw_top
       .regs_eng_cfg         (regs_eng_cfg),
       .regs_eng_mrt_rd_data (regs_eng_mrt_rd_data),
       .drv_eng_trim_rd_data (drv_eng_trim_rd_data),
-      .cmd_req_ready        (cmd_req_ready),
+      .cmd_req_ready        (rec_eng_cmd_ready),
       .cmd_rsp_valid        (cmd_rsp_valid),
       .cmd_rsp_ch           (cmd_rsp_ch),
       .cmd_rsp_last         (cmd_rsp_last),
@@ -460,16 +485,54 @@ module mrw_top
       .ls_safe_mismatch     (ls_safe_mismatch)
   );
 
-  // PORTS
-  assign cmd_req_valid     = eng_cmd_valid;
-  assign cmd_req_ch        = eng_cmd_req.ch;
-  assign cmd_req_op        = eng_cmd_req.op;
-  assign cmd_req_mr_addr   = eng_cmd_req.mr_addr;
-  assign cmd_req_mr_opcode = eng_cmd_req.mr_opcode;
-  assign cmd_req_last      = eng_cmd_req.last;
-  assign cmd_req_data      = eng_cmd_data;
+  // RECOVERY COMMANDS
+  mrw_recovery #(
+      .NUM_CH      (NUM_CH),
+      .LANES_PER_CH(LANES_PER_CH)
+  ) u_recovery (
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .dfi_rec_start        (dfi_rec_start),
+      .rec_dfi_done         (rec_dfi_done),
+      .rec_dfi_timeout      (rec_dfi_timeout),
+      .rec_dfi_timeout_ch   (rec_dfi_timeout_ch),
+      .regs_rec_step_limit  (regs_eng_cfg.step_limit),
+      .regs_rec_ca_vref     (regs_drv_dflt[KIND_CA_VREF][6:0]),
+      .regs_rec_ca_vref_ue  (regs_drv_dflt_ue[KIND_CA_VREF]),
+      .regs_rec_wr_vref     (regs_drv_dflt[KIND_WR_VREF][6:0]),
+      .regs_rec_wr_vref_ue  (regs_drv_dflt_ue[KIND_WR_VREF]),
+      .rec_regs_mrt_rd_valid(rec_regs_mrt_rd_valid),
+      .rec_regs_mrt_rd_idx  (rec_regs_mrt_rd_idx),
+      .regs_rec_mrt_rd_data (regs_eng_mrt_rd_data),
+      .eng_cmd_valid        (eng_cmd_valid),
+      .eng_cmd_req          (eng_cmd_req),
+      .eng_cmd_data         (eng_cmd_data),
+      .rec_eng_cmd_ready    (rec_eng_cmd_ready),
+      .cmd_req_ready        (cmd_req_ready),
+      .rec_cmd_sel          (rec_cmd_sel),
+      .rec_cmd_valid        (rec_cmd_valid),
+      .rec_cmd_req          (rec_cmd_req),
+      .rec_cmd_data         (rec_cmd_data)
+  );
 
-  assign fault             = safe_fault;
-  assign irq               = regs_irq;
+  // The engines are stopped or idle while the recovery unit reads the MR table.
+  assign mux_regs_mrt_rd_valid = eng_regs_mrt_rd_valid || rec_regs_mrt_rd_valid;
+  assign mux_regs_mrt_rd_idx   = rec_regs_mrt_rd_valid ? rec_regs_mrt_rd_idx : eng_regs_mrt_rd_idx;
+
+  assign mux_cmd_valid         = rec_cmd_sel ? rec_cmd_valid : eng_cmd_valid;
+  assign mux_cmd_req           = rec_cmd_sel ? rec_cmd_req : eng_cmd_req;
+  assign mux_cmd_data          = rec_cmd_sel ? rec_cmd_data : eng_cmd_data;
+
+  // PORTS
+  assign cmd_req_valid         = mux_cmd_valid;
+  assign cmd_req_ch            = mux_cmd_req.ch;
+  assign cmd_req_op            = mux_cmd_req.op;
+  assign cmd_req_mr_addr       = mux_cmd_req.mr_addr;
+  assign cmd_req_mr_opcode     = mux_cmd_req.mr_opcode;
+  assign cmd_req_last          = mux_cmd_req.last;
+  assign cmd_req_data          = mux_cmd_data;
+
+  assign fault                 = safe_fault;
+  assign irq                   = regs_irq;
 
 endmodule

@@ -52,6 +52,12 @@ module mrw_cmd_chk
       cmd_req_valid |-> 32'(cmd_req_ch) < NUM_CH)
   else $error("command for channel %0d beyond NUM_CH", cmd_req_ch);
 
+  // Only FIFO_WR has two beats.
+  a_single_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      cmd_req_valid && cmd_req_op != 4'(CMD_FIFO_WR) |-> cmd_req_last)
+  else $error("command op %0d offered without cmd_req_last", cmd_req_op);
+
   a_data_zero :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       cmd_req_valid && cmd_req_op != 4'(CMD_FIFO_WR) |-> cmd_req_data == '0)

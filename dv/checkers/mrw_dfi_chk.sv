@@ -26,6 +26,12 @@ module mrw_dfi_chk
     input logic                 dfi_eng_hs_busy,
     input logic                 dfi_drv_train_open,
     input logic [   NUM_CH-1:0] dfi_drv_win_open,
+    input logic                 dfi_drv_load_bulk,
+    input logic                 drv_dfi_mirror_idle,
+    input logic                 dfi_rec_start,
+    input logic                 rec_dfi_done,
+    input logic                 eng_regs_mrt_rd_valid,
+    input logic                 rec_regs_mrt_rd_valid,
     input logic                 dfi_regs_phyupd_timeout,
     input logic [UPD_CNT_W-1:0] regs_dfi_tphyupd_resp,
     input logic [UPD_CNT_W-1:0] regs_dfi_tctrlupd_max,
@@ -79,6 +85,66 @@ module mrw_dfi_chk
   a_phyupd_type_zero :
   assert property (@(posedge clk) disable iff (!rst_n_sync) dfi_phyupd_type == '0)
   else $error("dfi_phyupd_type is not zero");
+
+  // MIRROR DRAIN
+  logic [FSP_W-1:0] active_fsp_q;
+  logic             mirror_idle_q;
+  logic             drain_known_q;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      active_fsp_q  <= '0;
+      mirror_idle_q <= 1'b0;
+      drain_known_q <= 1'b0;
+    end else begin
+      active_fsp_q  <= dfi_regs_active_fsp;
+      mirror_idle_q <= drv_dfi_mirror_idle;
+      drain_known_q <= 1'b1;
+    end
+  end
+
+  a_bulk_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      dfi_drv_load_bulk |-> drv_dfi_mirror_idle)
+  else $error("bulk load requested with mirror writes pending");
+
+  // The set point register changes at the edge that ends the drained cycle.
+  a_fsp_change_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      drain_known_q && (dfi_regs_active_fsp != active_fsp_q) |-> mirror_idle_q)
+  else $error("active set point changed from %0d with mirror writes pending", active_fsp_q);
+
+  // RECOVERY
+  logic recovery_open_q;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      recovery_open_q <= 1'b0;
+    end else if (dfi_rec_start) begin
+      recovery_open_q <= 1'b1;
+    end else if (rec_dfi_done) begin
+      recovery_open_q <= 1'b0;
+    end
+  end
+
+  a_recovery_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      dfi_rec_start |-> !recovery_open_q && dfi_eng_hs_busy)
+  else $error("recovery started twice or outside a handshake");
+
+  a_recovery_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) rec_dfi_done |-> recovery_open_q)
+  else $error("recovery done without a start");
+
+  a_recovery_before_complete :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) recovery_open_q |-> !dfi_init_complete)
+  else $error("dfi_init_complete high while recovery MRWs are pending");
+
+  // The MR table has one read port, shared by engine A and the recovery unit.
+  a_mrt_read_shared :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      !(eng_regs_mrt_rd_valid && rec_regs_mrt_rd_valid))
+  else $error("engine and recovery unit read the MR table in the same cycle");
 
   // UPDATE WINDOWS
   logic [MAX_FSP-1:0] sp_valid_wide;
@@ -239,6 +305,12 @@ bind mrw_top mrw_dfi_chk #(
     .dfi_eng_hs_busy        (dfi_eng_hs_busy),
     .dfi_drv_train_open     (dfi_drv_train_open),
     .dfi_drv_win_open       (dfi_drv_win_open),
+    .dfi_drv_load_bulk      (dfi_drv_load_bulk),
+    .drv_dfi_mirror_idle    (drv_dfi_mirror_idle),
+    .dfi_rec_start          (dfi_rec_start),
+    .rec_dfi_done           (rec_dfi_done),
+    .eng_regs_mrt_rd_valid  (eng_regs_mrt_rd_valid),
+    .rec_regs_mrt_rd_valid  (rec_regs_mrt_rd_valid),
     .dfi_regs_phyupd_timeout(dfi_regs_phyupd_timeout),
     .regs_dfi_tphyupd_resp  (regs_dfi_tphyupd_resp),
     .regs_dfi_tctrlupd_max  (regs_dfi_tctrlupd_max),
