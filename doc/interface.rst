@@ -626,10 +626,10 @@ APB write and hardware update of one register The hardware update wins for the b
 W1C and a hardware set of one bit, same cycle The bit ends set.
 Hardware clear and set of SP_VALID, same      The clear wins.
 cycle
-Shadow bank clients, same cycle               Served highest first: init sweep, bulk load, mirror
-                                              write, APB. A bank serves one client a cycle. An APB
-                                              access waits at most one bulk load plus the mirror writes
-                                              that were pending when it arrived.
+Shadow bank clients, same cycle               Served highest first: init sweep, word repair, bulk
+                                              load, mirror write, APB. A bank serves one client a
+                                              cycle. An APB access waits at most one bulk load plus
+                                              the mirror writes and repairs pending when it arrived.
 Shadow write by APB and a bulk load of the    Refused with PSLVERR while the handshake of that set
 same set point                                point runs; otherwise the order is free.
 Mirror writes and a bulk load or set-point    Every pending mirror write is drained first.

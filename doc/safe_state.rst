@@ -46,6 +46,28 @@ shadow-word report always clears the valid bit of the set point in its
 ``fsp`` field (in the next cycle, entry or not). That bit is also added to
 the entry mask.
 
+Shadow repair
+-------------
+
+Every ``store_safe_ue`` report with ``valid`` set in cycle u is repeated on
+``safe_store_repair`` in cycle u + 1, whether or not it causes an entry and
+whatever the state of the fault latch. The store then rewrites the failing
+word with the encoded reset value of its kind in that cycle. A second bad
+word found while the fault is held is therefore repaired as well, and a clear
+followed by a retrain of the owning set point recovers without a reset.
+
+===================== === =========== ==================================================
+Port                  Dir Type        Meaning
+===================== === =========== ==================================================
+``safe_store_repair`` out ue_report_t one-cycle ``valid`` per shadow report, with the
+                                      report's ``fsp``, ``ch`` and ``index``, to
+                                      ``mrw_trim_store``
+===================== === =========== ==================================================
+
+Reports arrive at most one per cycle and each is passed on in its own cycle,
+so nothing is queued here. Default-table words are repaired inside the
+register file and need nothing from this unit.
+
 Clear
 -----
 
@@ -98,3 +120,5 @@ Decisions not fixed by the specification
 * A clear zeroes ``FAULT_INFO``.
 * A shadow-word report clears the owning set point's valid bit on every
   report, to support recovery after the failing word has been repaired.
+* Every shadow-word report is sent back as a repair, also while the fault is
+  latched and also in a cycle with a clear.

@@ -7,24 +7,44 @@ SECDED codeword each), so the channels are served in parallel. The word of set
 point ``f`` and slot ``s`` sits at address ``f * 32 * L + s``. The bank wrapper
 decides whether the array is made of flops or of SRAM macros.
 
-Four clients share a bank: the init sweep, the bulk load, mirror writes from
-the trim driver and APB accesses through the shadow window. A fixed-priority
-arbiter in front of each bank serves one of them per cycle, in this order:
+Five clients share a bank: the init sweep, repairs of uncorrectable words,
+the bulk load, mirror writes from the trim driver and APB accesses through the
+shadow window. A fixed-priority arbiter in front of each bank serves one of
+them per cycle, in this order:
 
 #. init sweep
+#. repair
 #. bulk load
 #. mirror write
 #. APB access
 
+The repair ranks directly below the sweep so that it is taken in the cycle
+it arrives. Mirror writes can come back to back while drift tracking runs and
+an APB access can be held for a long time, so a repair placed below either
+could wait without bound. Placing it above the bulk load costs a stalled
+stream cycle per repair, and the stream then needs no queue in front of the
+repair (see Repair).
+
 A background scrubber will sit between the mirror writes and APB. It is not
-built yet, and nothing in the arbiter needs to move to add it.
+built yet. Its read and its write-back must be granted to it as one locked
+pair, because a repair granted between the two would be overwritten by the
+write-back of the old word. The repair will then need a one-entry holding
+register for the cycles of the pair.
 
 Ports
 -----
 
 The port list is the one in *Morwong-PHY units and internal interfaces*,
-section "Around the engines". The parameters are ``NUM_CH``, ``LANES_PER_CH``,
-``TAPS_PER_UI`` (unused here) and ``NUM_FSP``.
+section "Around the engines", plus the repair input below. The parameters are
+``NUM_CH``, ``LANES_PER_CH``, ``TAPS_PER_UI`` (unused here) and ``NUM_FSP``.
+
+===================== === =========== ==================================================
+Port                  Dir Type        Meaning
+===================== === =========== ==================================================
+``safe_store_repair`` in  ue_report_t one-cycle ``valid`` per word to rewrite, with
+                                      ``fsp``, ``ch`` and ``index`` (the slot), from
+                                      ``mrw_safe_state``
+===================== === =========== ==================================================
 
 Init sweep
 ----------
@@ -36,9 +56,11 @@ reset value of the slot's kind, or the encoded zero for an undefined slot. The
 sweep takes ``NUM_FSP * 32 * L`` cycles, and ``store_init_done`` is high from
 the cycle after the last write onwards. It only falls at reset.
 
-While the sweep runs it owns every bank, so every other client waits. One
-encoder is shared by the sweep and APB writes, because they can never be
-served in the same cycle.
+While the sweep runs it owns every bank, so every other client waits. The
+sweep and repairs share one encoder of reset values, because no word has been
+read before the sweep ends and so no repair can arrive during it. APB writes
+have an encoder of their own, since a repair in one bank and an APB write in
+another can be served in the same cycle.
 
 Bulk load
 ---------
@@ -50,7 +72,7 @@ point, one slot per cycle and in all banks at once, so a stream holds every
 bank for ``32 * L`` cycles. If the sweep is still running, the stream waits for
 it to end.
 
-With the request in cycle ``q`` and the banks free, the timing is:
+With the request in cycle ``q``, the banks free and no repair, the timing is:
 
 ================= ==============================================================
 Cycle             Action
@@ -63,6 +85,11 @@ Cycle             Action
 ``q + 2 + 32 L``  ``store_drv_bulk_done`` pulses
 ================= ==============================================================
 
+A repair in any bank stalls the whole stream for one cycle, because the
+stream reads every bank in step. Each stall delays the rest of the table
+above by one cycle. The other banks are free in a stall cycle and can serve a
+mirror write or an APB access.
+
 Undefined slots are read and decoded like the others but are not presented,
 so ``store_drv_bulk_valid`` has gaps and the slots it shows are strictly
 increasing. ``store_drv_bulk_done`` comes in the cycle where slot
@@ -73,7 +100,8 @@ Every word the stream reads is checked. A single-bit error raises
 ``store_regs_sbe``, and the corrected codeword is passed on. The shadow word is
 not rewritten. An uncorrectable word raises ``store_safe_ue`` with the stream's
 set point, the bank's channel and the slot, and its uncorrected codeword is
-passed on like any other (the safe state replaces it in the active bank).
+passed on like any other (the safe state replaces it in the active bank). The
+word itself is rewritten later by a repair.
 
 Mirror writes
 -------------
@@ -108,8 +136,47 @@ for ever. While an APB access waits, the store counts the mirror writes taken
 by its bank. Once that count reaches the number of defined words of a channel
 (``21 * L + 4``), which is the most mirror writes that can be pending when
 the access arrives, the access goes ahead of further mirror writes. An access
-therefore waits at most for the rest of the sweep, one bulk stream and
+therefore waits at most for the rest of the sweep, one bulk stream with up to
+``32 * L`` repair stalls, the repairs of the stream's last two reads and
 ``21 * L + 4`` mirror writes.
+
+Repair
+------
+
+Every uncorrectable word that a client reads is reported on
+``store_safe_ue``, and the safe state sends each report back one cycle later
+on ``safe_store_repair``. In that cycle the store writes the word at set point
+``fsp`` and slot ``index`` of bank ``ch`` with the encoded reset value of the
+slot's kind, or the encoded zero for an undefined slot. This is a single RAM
+write, with no read before it.
+
+================= ================================================================
+Cycle             Action
+================= ================================================================
+``d``             read data of the failing word decoded, uncorrectable
+``d + 1``         ``store_safe_ue`` valid
+``d + 2``         ``safe_store_repair`` valid, the bank writes the reset code
+``d + 3``         the word reads back clean
+================= ================================================================
+
+No repair is ever queued, and none can be lost. Reports leave the store at
+most one per cycle, the safe state passes each one on in its own cycle, and
+the store takes it in the cycle it arrives because only the sweep ranks
+higher and the sweep has ended before the first read.
+
+A stream read that fails in several banks at once reports only the lowest
+channel. The store keeps the mask of failing banks of the report it sent
+last, and when the repair that matches that report (same ``fsp``, ``ch`` and
+``index``) comes back, it writes the reset code into every bank of the mask.
+The address and the code are the same in every bank, because the banks were
+read at one slot. A repair that does not match is written to its own bank
+only.
+
+A repair is not cancelled by a later write to the same word. A mirror or APB
+write can land between the failing read and the repair, and its value is then
+replaced by the reset code. We accept this because the report has already
+cleared the valid bit of the set point that owns the word, so the word is not
+loaded again before a retrain mirrors every defined word of that set point.
 
 Error reports
 -------------
@@ -136,3 +203,10 @@ The bound checker asserts that a bank serves at most one client a cycle, that
 an APB request and its fields are held until the ack, that every request is
 acked within the bound above, that bulk slots are strictly increasing and
 defined within a stream, and that ``store_init_done`` never falls.
+
+For repairs it asserts that no repair arrives during the sweep, that every
+repair wins its bank in the cycle it arrives, and that every uncorrectable
+word read from a bank is written with the code of its kind's reset value at
+most two cycles after its read data is decoded. The checker decodes the RAM
+read data and encodes the reset values itself, from the code definition in
+*Morwong-PHY interface specification*, section SECDED code.

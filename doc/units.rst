@@ -19,6 +19,7 @@ Module                       Holds
 ``mrw_trim_driver``          active bank, decoders, trim bus, gating, loads, mirror
 ``mrw_dfi_ctrl``             DFI handshake, job selection, update windows
 ``mrw_safe_state``           fault latch, cause capture, freeze, default load
+``mrw_recovery``             training-mode exits and default Vref MRWs after an abort
 ``mrw_lockstep``             engines A and B, delay lines, comparator
 ``mrw_train_engine``         one training engine
 ``mrw_train_seq``            micro-sequencer and its program ROM
@@ -194,8 +195,8 @@ word of each channel to shadow and clears its dirty bit when the bank takes
 it. A default load (handshake or safe state) and a bulk load clear every
 dirty bit they overwrite.
 
-``mrw_trim_store`` serves, per bank and highest first, the init sweep, the
-bulk load, mirror writes and APB:
+``mrw_trim_store`` serves, per bank and highest first, the init sweep, word
+repairs, the bulk load, mirror writes and APB:
 
 ================================ === ================= ==============================================
 Port                             Dir Type              Meaning
@@ -212,6 +213,7 @@ Port                             Dir Type              Meaning
 ``store_regs_ue``                out logic             the read word was uncorrectable, with the ack
 ``store_regs_sbe``               out logic             pulse, a corrected single-bit error
 ``store_safe_ue``                out ue_report_t       uncorrectable word read by any client
+``safe_store_repair``            in  ue_report_t       rewrite this word with its kind's encoded reset value
 ================================ === ================= ==============================================
 
 ``mrw_apb_regs`` ports besides APB:
@@ -262,10 +264,19 @@ comparator output), ``store_safe_ue``, ``drv_safe_active_ue``,
 ``regs_safe_clear`` and ``dfi_safe_active_fsp``, and drives
 ``safe_fault`` (to the ``fault`` port, the DFI unit and ``safe_eng_abort``),
 ``safe_drv_freeze``, ``safe_drv_load_dflt``, ``safe_regs_fault_set``,
-``safe_regs_fault_info`` and ``safe_regs_valid_clr``.
+``safe_regs_fault_info``, ``safe_regs_valid_clr`` and ``safe_store_repair``
+(one report for every shadow uncorrectable report).
 
 ``mrw_dfi_ctrl`` owns the active set point (``dfi_*_active_fsp``), the
 handshake state, job selection and the update windows. It drives the
 ``dfi_eng_*``, ``dfi_drv_*`` and ``dfi_regs_*`` signals above and takes
 ``eng_dfi_*``, ``drv_dfi_*``, ``store_init_done``, ``regs_dfi_sp_valid`` and
 ``safe_fault``.
+
+``mrw_recovery`` is started by the DFI unit (``dfi_rec_start``) before a
+handshake completes after an abort, a step-limit timeout or under a latched
+fault, and answers with ``rec_dfi_done``, ``rec_dfi_timeout`` and
+``rec_dfi_timeout_ch``. While it runs, ``mrw_top`` drives the command port and
+the MR-table read port of ``mrw_apb_regs`` from it (``mux_cmd_*``,
+``mux_regs_mrt_rd_*``), and a command that engine A had on offer is held on
+the port until it is taken.

@@ -26,7 +26,10 @@ module mrw_safe_state
     // REGISTERS
     output logic                      safe_regs_fault_set,
     output fault_info_t               safe_regs_fault_info,
-    output logic        [NUM_FSP-1:0] safe_regs_valid_clr
+    output logic        [NUM_FSP-1:0] safe_regs_valid_clr,
+
+    // SHADOW REPAIR
+    output ue_report_t safe_store_repair
 );
 
   localparam int unsigned HISTORY_DEPTH = 8;
@@ -141,6 +144,19 @@ module mrw_safe_state
     end
   end
 
+  // SHADOW REPAIR
+  // Every shadow report is passed back, latched fault or not, so a second bad word
+  // found while the fault is held is rewritten too.
+  ue_report_t repair_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_q <= '0;
+    end else begin
+      repair_q <= store_safe_ue;
+    end
+  end
+
   // OUTPUTS
   assign safe_fault           = fault_q;
   assign safe_drv_freeze      = fault_q;
@@ -148,5 +164,6 @@ module mrw_safe_state
   assign safe_regs_fault_set  = fault_set_q;
   assign safe_regs_fault_info = fault_info_q;
   assign safe_regs_valid_clr  = valid_clr_q;
+  assign safe_store_repair    = repair_q;
 
 endmodule

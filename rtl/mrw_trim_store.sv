@@ -41,8 +41,9 @@ module mrw_trim_store
     output logic                    store_regs_ue,
     output logic                    store_regs_sbe,
 
-    // FAULTS
-    output ue_report_t store_safe_ue
+    // FAULTS AND REPAIR
+    output ue_report_t store_safe_ue,
+    input  ue_report_t safe_store_repair
 );
 
   localparam int unsigned SLOTS_PER_FSP = SLOTS_PER_LANE * LANES_PER_CH;
@@ -64,13 +65,11 @@ module mrw_trim_store
   // ---------------------------------------------------------------------
   // INIT SWEEP
   // ---------------------------------------------------------------------
-  logic                    sweep_active_q;
-  logic       [ FSP_W-1:0] sweep_fsp_q;
-  logic       [SLOT_W-1:0] sweep_slot_q;
-  logic                    init_done_q;
-  logic                    sweep_last;
-  trim_kind_e              sweep_kind;
-  trim_data_t              sweep_data;
+  logic              sweep_active_q;
+  logic [ FSP_W-1:0] sweep_fsp_q;
+  logic [SLOT_W-1:0] sweep_slot_q;
+  logic              init_done_q;
+  logic              sweep_last;
 
   assign sweep_last = (sweep_slot_q == LAST_SLOT) && (sweep_fsp_q == LAST_FSP);
 
@@ -102,15 +101,31 @@ module mrw_trim_store
 
   assign store_init_done = init_done_q;
 
+  // ---------------------------------------------------------------------
+  // RESET VALUES FOR THE SWEEP AND REPAIRS
+  // ---------------------------------------------------------------------
+  logic       [SLOT_W-1:0] reset_slot;
+  trim_kind_e              reset_kind;
+  trim_data_t              reset_data;
+  trim_cw_t                reset_cw;
+
+  // The sweep ends before any word is read, so it never meets a repair.
+  assign reset_slot = sweep_active_q ? sweep_slot_q : safe_store_repair.index;
+
   always_comb begin
-    sweep_kind = slot_kind(sweep_slot_q);
-    sweep_data = '0;
+    reset_kind = slot_kind(reset_slot);
+    reset_data = '0;
     for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
-      if (sweep_kind == trim_kind_e'(kind)) begin
-        sweep_data = KIND_RESET_VALUE[kind];
+      if (reset_kind == trim_kind_e'(kind)) begin
+        reset_data = KIND_RESET_VALUE[kind];
       end
     end
   end
+
+  mrw_secded_enc u_reset_enc (
+      .enc_data_in     (reset_data),
+      .enc_codeword_out(reset_cw)
+  );
 
   // ---------------------------------------------------------------------
   // BULK STREAM
@@ -120,10 +135,13 @@ module mrw_trim_store
   logic [SLOT_W-1:0] bulk_slot_q;
   logic              bulk_step;
   logic              bulk_start;
+  logic              repair_take;
 
-  // The sweep owns every bank, so the stream waits as a whole.
-  assign bulk_step  = bulk_active_q && !sweep_active_q;
-  assign bulk_start = drv_store_bulk_req && !bulk_active_q;
+  // The stream reads every bank in step, so it waits as a whole for the sweep
+  // and for a repair in any bank.
+  assign repair_take = safe_store_repair.valid && !sweep_active_q;
+  assign bulk_step   = bulk_active_q && !sweep_active_q && !repair_take;
+  assign bulk_start  = drv_store_bulk_req && !bulk_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,19 +170,17 @@ module mrw_trim_store
   // ---------------------------------------------------------------------
   // APB REQUEST
   // ---------------------------------------------------------------------
-  logic                       apb_rd_q;  // access in the RAM read cycle
-  logic                       apb_rd_we_q;
-  logic       [     CH_W-1:0] apb_rd_ch_q;
-  logic       [    FSP_W-1:0] apb_rd_fsp_q;
-  logic       [   SLOT_W-1:0] apb_rd_slot_q;
-  logic                       apb_wait;
-  logic                       apb_bank_valid;
-  logic                       apb_issue;
-  logic       [MIR_CNT_W-1:0] apb_mir_count_q;
-  logic                       apb_mir_spent;
-  trim_cw_t                   apb_enc_cw;
-  trim_cw_t                   shared_enc_cw;
-  trim_data_t                 shared_enc_data;
+  logic                     apb_rd_q;  // access in the RAM read cycle
+  logic                     apb_rd_we_q;
+  logic     [     CH_W-1:0] apb_rd_ch_q;
+  logic     [    FSP_W-1:0] apb_rd_fsp_q;
+  logic     [   SLOT_W-1:0] apb_rd_slot_q;
+  logic                     apb_wait;
+  logic                     apb_bank_valid;
+  logic                     apb_issue;
+  logic     [MIR_CNT_W-1:0] apb_mir_count_q;
+  logic                     apb_mir_spent;
+  trim_cw_t                 apb_enc_cw;
 
   // A held request is taken once, so the cycles up to its ack are masked.
   assign apb_wait       = regs_store_req && !apb_rd_q && !store_regs_ack;
@@ -175,10 +191,31 @@ module mrw_trim_store
   assign apb_mir_spent  = (apb_mir_count_q == MIR_BUDGET);
 
   // ---------------------------------------------------------------------
+  // REPAIR BANKS
+  // ---------------------------------------------------------------------
+  logic       [NUM_CH-1:0] repair_mask;
+  logic       [NUM_CH-1:0] ue_banks_q;  // failing banks of the report on store_safe_ue
+  logic       [NUM_CH-1:0] sent_banks_q;
+  ue_report_t              sent_report_q;
+  logic                    repair_matches;
+
+  // A stream read that fails in several banks reports only the lowest channel.
+  // When the repair of that report comes back, the word is rewritten in every
+  // bank that failed with it, which is the same address and the same reset value.
+  assign repair_matches = (safe_store_repair == sent_report_q);
+
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      repair_mask[ch] = (safe_store_repair.ch == CH_W'(ch)) || (repair_matches && sent_banks_q[ch]);
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // PER-BANK ARBITER
   // ---------------------------------------------------------------------
   logic     [NUM_CH-1:0]             apb_target;
   logic     [NUM_CH-1:0]             bank_sweep;
+  logic     [NUM_CH-1:0]             bank_repair;
   logic     [NUM_CH-1:0]             bank_bulk;
   logic     [NUM_CH-1:0]             bank_mirror;
   logic     [NUM_CH-1:0]             bank_apb;
@@ -194,10 +231,12 @@ module mrw_trim_store
       apb_target[ch] = (regs_store_ch == CH_W'(ch));
       apb_here = apb_wait && apb_target[ch];
       bank_sweep[ch] = sweep_active_q;
+      bank_repair[ch] = repair_take && repair_mask[ch];
       bank_bulk[ch] = bulk_step;
-      bank_mirror[ch] = drv_store_mir_valid[ch] && !bank_sweep[ch] && !bank_bulk[ch]
-                        && !(apb_here && apb_mir_spent);
-      bank_apb[ch] = apb_here && !bank_sweep[ch] && !bank_bulk[ch] && !bank_mirror[ch];
+      bank_mirror[ch] = drv_store_mir_valid[ch] && !bank_sweep[ch] && !bank_repair[ch]
+                        && !bank_bulk[ch] && !(apb_here && apb_mir_spent);
+      bank_apb[ch] = apb_here && !bank_sweep[ch] && !bank_repair[ch] && !bank_bulk[ch]
+                     && !bank_mirror[ch];
     end
   end
 
@@ -216,27 +255,28 @@ module mrw_trim_store
     end
   end
 
-  // ENCODER
-  // The sweep and APB writes never meet, because the sweep holds every bank.
-  assign shared_enc_data = sweep_active_q ? sweep_data : regs_store_wdata;
-
-  mrw_secded_enc u_enc (
-      .enc_data_in     (shared_enc_data),
-      .enc_codeword_out(shared_enc_cw)
+  // APB ENCODER
+  // A repair and an APB write can meet in different banks, so APB has its own.
+  mrw_secded_enc u_apb_enc (
+      .enc_data_in     (regs_store_wdata),
+      .enc_codeword_out(apb_enc_cw)
   );
-
-  assign apb_enc_cw = shared_enc_cw;
 
   // RAM PORT MUX
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      ram_en[ch]    = bank_sweep[ch] || bank_bulk[ch] || bank_mirror[ch] || bank_apb[ch];
-      ram_we[ch]    = bank_sweep[ch] || bank_mirror[ch] || (bank_apb[ch] && regs_store_we);
-      ram_addr[ch]  = bank_addr(regs_store_fsp, regs_store_slot);
+      ram_en[ch] = bank_sweep[ch] || bank_repair[ch] || bank_bulk[ch] || bank_mirror[ch]
+                   || bank_apb[ch];
+      ram_we[ch] = bank_sweep[ch] || bank_repair[ch] || bank_mirror[ch]
+                   || (bank_apb[ch] && regs_store_we);
+      ram_addr[ch] = bank_addr(regs_store_fsp, regs_store_slot);
       ram_wdata[ch] = apb_enc_cw;
       if (bank_sweep[ch]) begin
         ram_addr[ch]  = bank_addr(sweep_fsp_q, sweep_slot_q);
-        ram_wdata[ch] = shared_enc_cw;
+        ram_wdata[ch] = reset_cw;
+      end else if (bank_repair[ch]) begin
+        ram_addr[ch]  = bank_addr(safe_store_repair.fsp, safe_store_repair.index);
+        ram_wdata[ch] = reset_cw;
       end else if (bank_bulk[ch]) begin
         ram_addr[ch] = bank_addr(bulk_fsp_q, bulk_slot_q);
       end else if (bank_mirror[ch]) begin
@@ -378,12 +418,25 @@ module mrw_trim_store
       store_regs_ack       <= 1'b0;
       store_regs_sbe       <= 1'b0;
       store_safe_ue        <= '0;
+      ue_banks_q           <= '0;
     end else begin
       store_drv_bulk_valid <= bulk_rd_q && bulk_defined;
       store_drv_bulk_done  <= bulk_rd_last_q;
       store_regs_ack       <= apb_rd_q;
       store_regs_sbe       <= sbe_any;
       store_safe_ue        <= ue_next;
+      ue_banks_q           <= bank_read & dec_double;
+    end
+  end
+
+  // Report as sent, kept for the cycle its repair arrives
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_report_q <= '0;
+      sent_banks_q  <= '0;
+    end else begin
+      sent_report_q <= store_safe_ue;
+      sent_banks_q  <= ue_banks_q;
     end
   end
 

@@ -1,45 +1,59 @@
-// Bound assertions of the shadow store: bank arbitration, APB handshake, bulk order, init done.
+// Bound assertions of the shadow store: arbitration, APB handshake, bulk order, init done, repair.
 // disable iff reads the reset that the design flops use asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module mrw_trim_store_chk
   import mrw_pkg::*;
 #(
-    parameter int unsigned NUM_CH       = 2,
-    parameter int unsigned LANES_PER_CH = 2,
-    parameter int unsigned NUM_FSP      = 4
+    parameter  int unsigned NUM_CH       = 2,
+    parameter  int unsigned LANES_PER_CH = 2,
+    parameter  int unsigned NUM_FSP      = 4,
+    localparam int unsigned ADDR_W       = $clog2(NUM_FSP * SLOTS_PER_LANE * LANES_PER_CH)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic       [NUM_CH-1:0] bank_sweep,
-    input logic       [NUM_CH-1:0] bank_bulk,
-    input logic       [NUM_CH-1:0] bank_mirror,
-    input logic       [NUM_CH-1:0] bank_apb,
-    input logic                    regs_store_req,
-    input logic                    regs_store_we,
-    input logic       [  CH_W-1:0] regs_store_ch,
-    input logic       [ FSP_W-1:0] regs_store_fsp,
-    input logic       [SLOT_W-1:0] regs_store_slot,
-    input trim_data_t              regs_store_wdata,
-    input logic                    store_regs_ack,
-    input logic                    store_drv_bulk_valid,
-    input logic       [SLOT_W-1:0] store_drv_bulk_slot,
-    input logic                    store_drv_bulk_done,
-    input logic                    store_init_done
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_CH-1:0] bank_sweep,
+    input logic [NUM_CH-1:0] bank_repair,
+    input logic [NUM_CH-1:0] bank_bulk,
+    input logic [NUM_CH-1:0] bank_mirror,
+    input logic [NUM_CH-1:0] bank_apb,
+    input logic regs_store_req,
+    input logic regs_store_we,
+    input logic [CH_W-1:0] regs_store_ch,
+    input logic [FSP_W-1:0] regs_store_fsp,
+    input logic [SLOT_W-1:0] regs_store_slot,
+    input trim_data_t regs_store_wdata,
+    input logic store_regs_ack,
+    input logic store_drv_bulk_valid,
+    input logic [SLOT_W-1:0] store_drv_bulk_slot,
+    input logic store_drv_bulk_done,
+    input logic store_init_done,
+    input logic sweep_active_q,
+    input ue_report_t safe_store_repair,
+    input logic [NUM_CH-1:0] ram_en,
+    input logic [NUM_CH-1:0] ram_we,
+    input logic [NUM_CH-1:0][ADDR_W-1:0] ram_addr,
+    input trim_cw_t [NUM_CH-1:0] ram_wdata,
+    input trim_cw_t [NUM_CH-1:0] ram_rdata
 );
 
   localparam int unsigned SLOTS_PER_FSP = SLOTS_PER_LANE * LANES_PER_CH;
   localparam int unsigned WORDS_PER_CH = LANE_WORDS * LANES_PER_CH + CH_WORDS;
 
-  // Rest of a sweep, one bulk stream with its pipeline, the mirror budget and
+  // Rest of a sweep, one bulk stream with a repair stall per slot and its
+  // pipeline, the repairs of the stream's last two reads, the mirror budget and
   // the APB pipeline
-  localparam int unsigned ACK_BOUND = NUM_FSP * SLOTS_PER_FSP + SLOTS_PER_FSP + 2
+  localparam int unsigned ACK_BOUND = NUM_FSP * SLOTS_PER_FSP + 2 * SLOTS_PER_FSP + 2 + 2
                                       + WORDS_PER_CH + 3;
+
+  // Cycles from the decode of a failing read to its repair write: report, then
+  // the safe state's register, then the write in the cycle the repair arrives
+  localparam int unsigned REPAIR_BOUND = 2;
 
   // ONE CLIENT PER BANK
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_bank
     a_one_client :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {bank_sweep[ch], bank_bulk[ch], bank_mirror[ch], bank_apb[ch]}
+        {bank_sweep[ch], bank_repair[ch], bank_bulk[ch], bank_mirror[ch], bank_apb[ch]}
     ))
     else $error("bank %0d serves more than one client", ch);
   end
@@ -93,6 +107,112 @@ module mrw_trim_store_chk
   ) != KIND_NONE)
   else $error("bulk slot %0d is not a defined slot", store_drv_bulk_slot);
 
+  // REPAIR TAKEN AT ONCE
+  // Nothing queues a repair, so it must win its bank in the cycle it arrives.
+  a_repair_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) safe_store_repair.valid |-> !sweep_active_q)
+  else $error("repair request during the init sweep");
+
+  a_repair_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      safe_store_repair.valid && 32'(safe_store_repair.ch) < NUM_CH
+      |-> bank_repair[safe_store_repair.ch])
+  else $error("repair of ch %0d not taken in the cycle it arrived", $sampled(safe_store_repair.ch));
+
+  // FAILING READ REPAIRED
+  // The read data is decoded here from the code definition, independently of the
+  // store's decoder, and every uncorrectable word read from a bank must be
+  // rewritten with the code of its kind's reset value within REPAIR_BOUND cycles.
+  function automatic logic [4:0] syndrome(input trim_cw_t cw);
+    logic [4:0] s;
+    s = '0;
+    for (int pos = 1; pos < TRIM_CW_W; pos++) begin
+      if (cw[pos]) s = s ^ 5'(pos);
+    end
+    return s;
+  endfunction
+
+  function automatic logic uncorrectable(input trim_cw_t cw);
+    logic [4:0] s;
+    logic       p;
+    s = syndrome(cw);
+    p = ^cw;
+    return (!p && s != '0) || (p && 32'(s) >= TRIM_CW_W);
+  endfunction
+
+  function automatic trim_cw_t encode(input trim_data_t data);
+    trim_cw_t cw;
+    logic [4:0] s;
+    int d;
+    cw = '0;
+    d  = 0;
+    for (int pos = 3; pos < TRIM_CW_W; pos++) begin
+      if ((pos & (pos - 1)) != 0) begin
+        cw[pos] = data[d];
+        d++;
+      end
+    end
+    s = syndrome(cw);
+    for (int k = 0; k < 5; k++) cw[1<<k] = s[k];
+    cw[0] = ^cw[TRIM_CW_W-1:1];
+    return cw;
+  endfunction
+
+  function automatic trim_cw_t reset_code(input logic [ADDR_W-1:0] addr);
+    trim_kind_e kind;
+    kind = slot_kind(SLOT_W'(int'(addr) % SLOTS_PER_FSP));
+    return (kind == KIND_NONE) ? '0 : encode(KIND_RESET_VALUE[kind]);
+  endfunction
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_repair
+    logic                                read_q;
+    logic [      ADDR_W-1:0]             read_addr_q;
+    logic                                failed;
+    logic [REPAIR_BOUND-1:0]             owed_q;
+    logic [REPAIR_BOUND-1:0][ADDR_W-1:0] owed_addr_q;
+    logic [REPAIR_BOUND-1:0]             paid;
+
+    assign failed = read_q && uncorrectable(ram_rdata[ch]);
+
+    always_comb begin
+      for (int k = 0; k < REPAIR_BOUND; k++) begin
+        paid[k] = ram_en[ch] && ram_we[ch] && ram_addr[ch] == owed_addr_q[k]
+                  && ram_wdata[ch] == reset_code(owed_addr_q[k]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q      <= 1'b0;
+        read_addr_q <= '0;
+        owed_q      <= '0;
+        owed_addr_q <= '0;
+      end else begin
+        read_q         <= ram_en[ch] && !ram_we[ch];
+        read_addr_q    <= ram_addr[ch];
+        owed_q[0]      <= failed;
+        owed_addr_q[0] <= read_addr_q;
+        for (int k = 1; k < REPAIR_BOUND; k++) begin
+          owed_q[k]      <= owed_q[k-1] && !paid[k-1];
+          owed_addr_q[k] <= owed_addr_q[k-1];
+        end
+      end
+    end
+
+    a_repair_lands :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owed_q[REPAIR_BOUND-1] |-> paid[REPAIR_BOUND-1])
+    else
+      $error(
+          "ch %0d address %0d read uncorrectable, not repaired within %0d cycles",
+          ch,
+          $sampled(
+              owed_addr_q[REPAIR_BOUND-1]
+          ),
+          REPAIR_BOUND
+      );
+  end
+
   // INIT DONE NEVER FALLS
   a_init_done_stays :
   assert property (@(posedge clk) disable iff (!rst_n) store_init_done |=> store_init_done)
@@ -108,6 +228,7 @@ bind mrw_trim_store mrw_trim_store_chk #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .bank_sweep          (bank_sweep),
+    .bank_repair         (bank_repair),
     .bank_bulk           (bank_bulk),
     .bank_mirror         (bank_mirror),
     .bank_apb            (bank_apb),
@@ -121,5 +242,12 @@ bind mrw_trim_store mrw_trim_store_chk #(
     .store_drv_bulk_valid(store_drv_bulk_valid),
     .store_drv_bulk_slot (store_drv_bulk_slot),
     .store_drv_bulk_done (store_drv_bulk_done),
-    .store_init_done     (store_init_done)
+    .store_init_done     (store_init_done),
+    .sweep_active_q      (sweep_active_q),
+    .safe_store_repair   (safe_store_repair),
+    .ram_en              (ram_en),
+    .ram_we              (ram_we),
+    .ram_addr            (ram_addr),
+    .ram_wdata           (ram_wdata),
+    .ram_rdata           (ram_rdata)
 );
