@@ -178,6 +178,7 @@ module mrw_tb
   int                 errors;
   int                 since_release;
   bit                 finished;
+  bit                 fault_expected;   // set by the fault tests around an injection
 
   // Firmware copy of the MR table, defaults and set-point configuration
   logic        [ 7:0] mrt_addr       [MRT_ENTRIES];
@@ -435,12 +436,12 @@ module mrw_tb
                                                  cmd_req_mr_opcode, cmd_req_last, cmd_req_data}
           ))
         fail("command payload unknown with cmd_req_valid");
-      if (fault !== 1'b0) fail("fault raised");
+      if (!fault_expected && fault !== 1'b0) fail("fault raised");
       if (dfi_phyupd_type !== '0) fail("dfi_phyupd_type not zero");
       if ((dfi_ctrlupd_ack & ~dfi_ctrlupd_req) != '0) fail("dfi_ctrlupd_ack without a request");
       if (!ctrl_track_en && (dfi_phyupd_req & ~prev_phyupd_req) != '0)
         fail("dfi_phyupd_req raised with CTRL.TRACK_EN clear");
-      if (dut.ls_safe_mismatch === 1'b1) fail("lockstep mismatch");
+      if (!fault_expected && dut.ls_safe_mismatch === 1'b1) fail("lockstep mismatch");
 
       // Training writes
       if (dut.eng_drv_trim_wr.valid === 1'b1) begin
@@ -1089,6 +1090,7 @@ module mrw_tb
   `include "mrw_tb_tests.svh"
   `include "mrw_tb_fault.svh"
   `include "mrw_tb_corner.svh"
+  `include "mrw_tb_extra.svh"
 
   // ---------------------------------------------------------------------
   // TEST CONTROL
@@ -1142,6 +1144,7 @@ module mrw_tb
     errors             = 0;
     since_release      = 0;
     finished           = 0;
+    fault_expected     = 0;
     offer_pending      = 0;
     offer_cycle        = 0;
     trim_wr_allowed    = 0;
@@ -1186,9 +1189,11 @@ module mrw_tb
       default: begin
         bit ran_fault;
         bit ran_corner;
+        bit ran_extra;
         fault_tests(test_name, ran_fault);
         if (!ran_fault) corner_tests(test_name, ran_corner);
-        if (!ran_fault && !ran_corner) fail($sformatf("unknown test %s", test_name));
+        if (!ran_fault && !ran_corner) extra_tests(test_name, ran_extra);
+        if (!ran_fault && !ran_corner && !ran_extra) fail($sformatf("unknown test %s", test_name));
       end
     endcase
     repeat (10) @(posedge clk);
