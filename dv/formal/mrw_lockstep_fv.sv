@@ -1,0 +1,110 @@
+// Lockstep comparator stays quiet with free inputs and no injected fault.
+module mrw_lockstep_fv
+  import mrw_pkg::*;
+#(
+    parameter  int unsigned NUM_CH       = 1,
+    parameter  int unsigned LANES_PER_CH = 1,
+    parameter  int unsigned TAPS_PER_UI  = 32,
+    localparam int unsigned LANES        = NUM_CH * LANES_PER_CH,
+    localparam int unsigned BEAT_W       = 64 * LANES_PER_CH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    safe_eng_abort,
+    input logic                    dfi_eng_job_start,
+    input job_e                    dfi_eng_job,
+    input logic                    dfi_eng_hs_busy,
+    input logic       [NUM_CH-1:0] dfi_eng_win_grant,
+    input fsp_cfg_t                regs_eng_cfg,
+    input mrt_entry_t              regs_eng_mrt_rd_data,
+    input trim_data_t              drv_eng_trim_rd_data,
+    input logic                    cmd_req_ready,
+    input logic                    cmd_rsp_valid,
+    input logic       [  CH_W-1:0] cmd_rsp_ch,
+    input logic                    cmd_rsp_last,
+    input logic       [BEAT_W-1:0] cmd_rsp_data,
+    input logic       [ LANES-1:0] phy_gate_early,
+    input logic       [ LANES-1:0] phy_gate_late
+);
+
+  // RESET AT THE FIRST STEP
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_n);
+  end
+
+  // UNIT UNDER PROOF
+  logic                     eng_cmd_valid;
+  cmd_req_t                 eng_cmd_req;
+  logic        [BEAT_W-1:0] eng_cmd_data;
+  trim_wr_t                 eng_drv_trim_wr;
+  trim_rd_t                 eng_drv_trim_rd;
+  trim_delta_t              eng_drv_delta;
+  logic                     eng_regs_mrt_rd_valid;
+  logic        [       4:0] eng_regs_mrt_rd_idx;
+  logic        [NUM_CH-1:0] eng_dfi_phyupd_req;
+  logic        [NUM_CH-1:0] eng_dfi_step_pending;
+  logic                     eng_dfi_job_done;
+  job_status_e              eng_dfi_job_status;
+  logic        [       1:0] eng_dfi_timeout_ch;
+  logic        [       7:0] eng_dfi_step_err;
+  logic        [      63:0] eng_ls_signature;
+  logic                     ls_safe_mismatch;
+
+  mrw_lockstep #(
+      .NUM_CH      (NUM_CH),
+      .LANES_PER_CH(LANES_PER_CH),
+      .TAPS_PER_UI (TAPS_PER_UI)
+  ) u_lockstep (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .safe_eng_abort       (safe_eng_abort),
+      .dfi_eng_job_start    (dfi_eng_job_start),
+      .dfi_eng_job          (dfi_eng_job),
+      .dfi_eng_hs_busy      (dfi_eng_hs_busy),
+      .dfi_eng_win_grant    (dfi_eng_win_grant),
+      .regs_eng_cfg         (regs_eng_cfg),
+      .regs_eng_mrt_rd_data (regs_eng_mrt_rd_data),
+      .drv_eng_trim_rd_data (drv_eng_trim_rd_data),
+      .cmd_req_ready        (cmd_req_ready),
+      .cmd_rsp_valid        (cmd_rsp_valid),
+      .cmd_rsp_ch           (cmd_rsp_ch),
+      .cmd_rsp_last         (cmd_rsp_last),
+      .cmd_rsp_data         (cmd_rsp_data),
+      .phy_gate_early       (phy_gate_early),
+      .phy_gate_late        (phy_gate_late),
+      .eng_cmd_valid        (eng_cmd_valid),
+      .eng_cmd_req          (eng_cmd_req),
+      .eng_cmd_data         (eng_cmd_data),
+      .eng_drv_trim_wr      (eng_drv_trim_wr),
+      .eng_drv_trim_rd      (eng_drv_trim_rd),
+      .eng_drv_delta        (eng_drv_delta),
+      .eng_regs_mrt_rd_valid(eng_regs_mrt_rd_valid),
+      .eng_regs_mrt_rd_idx  (eng_regs_mrt_rd_idx),
+      .eng_dfi_phyupd_req   (eng_dfi_phyupd_req),
+      .eng_dfi_step_pending (eng_dfi_step_pending),
+      .eng_dfi_job_done     (eng_dfi_job_done),
+      .eng_dfi_job_status   (eng_dfi_job_status),
+      .eng_dfi_timeout_ch   (eng_dfi_timeout_ch),
+      .eng_dfi_step_err     (eng_dfi_step_err),
+      .eng_ls_signature     (eng_ls_signature),
+      .ls_safe_mismatch     (ls_safe_mismatch)
+  );
+
+  // COMPARATOR QUIET
+  always_comb begin
+    if (started_q) assert (!ls_safe_mismatch);
+  end
+
+  // REACHABILITY OF ENGINE ACTIVITY
+  always_comb begin
+    if (started_q) cover (eng_cmd_valid);
+  end
+
+endmodule
