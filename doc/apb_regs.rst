@@ -147,8 +147,8 @@ Port                      Dir Width Meaning
 ``regs_tbl_wdata``        in  16    write data
 ``tbl_regs_rd_data``      out 16    decoded read data
 ``tbl_regs_rd_ue``        out 1     read word uncorrectable
-``tbl_regs_dflt_sbe_inc`` out 4     default words corrected this cycle
-``tbl_regs_mrt_sbe_inc``  out 4     MR words corrected this cycle
+``tbl_regs_dflt_sbe_inc`` out 4     default words corrected in the last cycle
+``tbl_regs_mrt_sbe_inc``  out 4     MR words corrected in the last cycle
 ========================= === ===== ====================================
 
 One encoder serves APB writes of both tables. There are 2 + 11 decoders:
@@ -176,7 +176,11 @@ field adds the number of row decoders that corrected a word plus one for an
 APB read that corrected a word outside the active row. An APB read in the
 active row is already counted by its row decoder. The MR field adds one per
 MR decoder that corrected a word, but only one when both corrected the same
-entry.
+entry. Both increments are registered in the tables before they reach the
+counter, so a correction shows in SBE_COUNT and sets ``IRQ_STATUS.SBE`` one
+cycle after its write-back. Without the register, the row decoders, the count
+of their hits and the saturating add formed the longest path of ``make synth``,
+with about 1 ps to spare in its layout estimate.
 Any correction sets ``IRQ_STATUS.SBE``. A word held wrong by a testbench
 ``force`` will be counted every cycle until the count saturates, because the
 write-back cannot land.

@@ -332,13 +332,34 @@ module mrw_cfg_tables
 
   // A word seen by two decoders in one cycle counts once. An APB read of the active
   // row is also seen by the row decoders, and both MR ports may read one entry.
+  logic [INC_W-1:0] dflt_sbe_inc;
+  logic [INC_W-1:0] mrt_sbe_inc;
+  logic [INC_W-1:0] dflt_sbe_inc_q;
+  logic [INC_W-1:0] mrt_sbe_inc_q;
+
   always_comb begin
-    tbl_regs_dflt_sbe_inc = INC_W'(apb_dflt_single && (regs_tbl_fsp != dfi_regs_active_fsp));
+    dflt_sbe_inc = INC_W'(apb_dflt_single && (regs_tbl_fsp != dfi_regs_active_fsp));
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
-      tbl_regs_dflt_sbe_inc = tbl_regs_dflt_sbe_inc + INC_W'(row_single[k]);
+      dflt_sbe_inc = dflt_sbe_inc + INC_W'(row_single[k]);
     end
-    tbl_regs_mrt_sbe_inc = INC_W'(eng_single) + INC_W'(apb_mrt_single &&
+    mrt_sbe_inc = INC_W'(eng_single) + INC_W'(apb_mrt_single &&
         !(eng_single && (regs_tbl_index[MRT_IDX_W-1:0] == eng_regs_mrt_rd_idx)));
   end
+
+  // The counts leave registered, because the decoders, the count and the saturating
+  // counter behind them form the longest path of the block. A correction therefore
+  // reaches SBE_COUNT one cycle after its write-back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dflt_sbe_inc_q <= '0;
+      mrt_sbe_inc_q  <= '0;
+    end else begin
+      dflt_sbe_inc_q <= dflt_sbe_inc;
+      mrt_sbe_inc_q  <= mrt_sbe_inc;
+    end
+  end
+
+  assign tbl_regs_dflt_sbe_inc = dflt_sbe_inc_q;
+  assign tbl_regs_mrt_sbe_inc  = mrt_sbe_inc_q;
 
 endmodule
