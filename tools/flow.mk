@@ -1,0 +1,109 @@
+SIM_TOOL        ?= poppy
+SYN_TOOL        ?= gatesyn
+EQ_TOOL         ?= eqcheck
+PNR_TOOL        ?= laypnr
+VERILATOR       ?= verilator
+
+RTL_F           ?= rtl/mrw.f
+TOP             ?= mrw_top
+BUILD           ?= build
+TB_DIR          ?= dv
+RANDINIT_MODULE ?= mrw_top
+
+# Model of the SRAM macro, read as a trusted file when the macro build is checked
+RAM_MODELS      ?= rtl/sim/fakeram7_256x32.sv
+
+# TOOL CHECKS
+require_tool = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is not on PATH" >&2; exit 1; }
+
+.PHONY: check-flow-tools check-sim-tool
+check-flow-tools: check-sim-tool
+	@$(call require_tool,$(SYN_TOOL))
+
+check-sim-tool:
+	@$(call require_tool,$(SIM_TOOL))
+
+# ELABORATION BY SYNTHESIS LINT
+# Every warning counts as a finding, so the log is scanned as well as the exit code.
+SYN_LINT_OPTS   = --top $(TOP) --rules chip --no-latches
+ELAB_LOG        = $(BUILD)/elab/$(TOP).log
+ELAB_MACRO_LOG  = $(BUILD)/elab/$(TOP)_macros.log
+
+define syn_lint_run
+	@mkdir -p $(BUILD)/elab
+	@$(call require_tool,$(SYN_TOOL))
+	@echo "elab: synthesis lint of $(TOP) ($(2))"
+	@set +e; $(SYN_TOOL) lint $(SYN_LINT_OPTS) $(3) -f $(RTL_F) > $(1) 2>&1; rc=$$?; set -e; \
+	  cat $(1); \
+	  if [ $$rc -ne 0 ]; then echo "elab: FAILED, synthesis lint exit code $$rc" >&2; exit 1; fi; \
+	  if grep -Eiq '^(warning|error|critical)' $(1); then \
+	    echo "elab: FAILED, findings in $(1)" >&2; exit 1; fi; \
+	  if ! grep -q '^generated-by: $(SYN_TOOL) ' $(1); then \
+	    echo "elab: FAILED, no banner in $(1), output not recognised" >&2; exit 1; fi
+	@echo "elab: $(TOP) ($(2)) clean"
+endef
+
+.PHONY: flow-elab flow-elab-macros
+flow-elab:
+	$(call syn_lint_run,$(ELAB_LOG),default build,)
+
+flow-elab-macros:
+	$(call syn_lint_run,$(ELAB_MACRO_LOG),macro build,+define+MRW_MACROS $(addprefix --ours ,$(RAM_MODELS)))
+
+# ONE SIMULATION RUN
+# Set by the caller: TB, NAME, SEED, LOG, and optionally RANDINIT=1, PARAMS (name=value
+# list for the testbench top), PLUSARGS and C_FILES.
+SIM_RANDINIT    = $(if $(filter 1,$(RANDINIT)),--two-state=random:$(SEED) --two-state-module $(RANDINIT_MODULE))
+
+.PHONY: sim-run
+sim-run:
+	@$(call require_tool,$(SIM_TOOL))
+	$(SIM_TOOL) sim -f $(RTL_F) -f $(TB_DIR)/$(TB).f $(C_FILES) --top $(TB) --seed $(SEED) \
+	  $(SIM_RANDINIT) $(addprefix -G,$(PARAMS)) +TEST=$(NAME) +SEED=$(SEED) $(PLUSARGS)
+
+# VERILATOR BUILD AND RUN
+# Set by the caller: TB, VLT_DIR, PARAMS, C_FILES for the build, and NAME, SEED,
+# RANDINIT, PLUSARGS for the run. Unknown values start random so that randinit
+# lines can choose the seed at run time.
+# The C++ of the eye search testbench took near 8 minutes to compile at the default
+# -Os and 45 s at -O0, while the runs take seconds, so the model is built at -O0.
+VLT_BUILD_JOBS  ?= 2
+VLT_OPTS        = --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique --x-initial-edge \
+                  -MAKEFLAGS OPT_FAST=-O0 \
+                  -j $(VLT_BUILD_JOBS)
+VLT_RANDINIT    = $(if $(filter 1,$(RANDINIT)),+verilator+rand+reset+2,+verilator+rand+reset+0)
+
+.PHONY: vlt-build vlt-run
+vlt-build:
+	@$(call require_tool,$(VERILATOR))
+	$(VERILATOR) $(VLT_OPTS) rtl/lint/verilator.vlt -f $(RTL_F) -f $(TB_DIR)/$(TB).f $(C_FILES) \
+	  --top-module $(TB) $(addprefix -G,$(PARAMS)) --Mdir $(VLT_DIR) -o $(TB)
+
+vlt-run:
+	$(VLT_DIR)/$(TB) +verilator+seed+$(SEED) $(VLT_RANDINIT) +TEST=$(NAME) +SEED=$(SEED) $(PLUSARGS)
+
+# SYNTHESIS
+# The default build of $(TOP) with the shadow banks on SRAM macros, at the ASAP7
+# slow corner. tools/synth.tcl reads the reports back and fails on any section it
+# cannot parse or on a macro count other than SYN_MACROS.
+FLOW_HOME       ?= /opt/orfs/flow
+SYN_SDC         ?= syn/mrw_top.sdc
+SYN_MACROS      ?= 2
+SYN_DIR         = $(BUILD)/synth
+
+.PHONY: flow-synth
+flow-synth:
+	@$(call require_tool,$(SYN_TOOL))
+	@[ -f "$(SYN_SDC)" ] || { echo "error: $(SYN_SDC) does not exist" >&2; exit 1; }
+	@[ -d "$(FLOW_HOME)/platforms/asap7" ] || { echo "error: no ASAP7 platform under $(FLOW_HOME)" >&2; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	FLOW_HOME=$(FLOW_HOME) $(SYN_TOOL) tools/synth.tcl $(SYN_DIR) $(RTL_F) $(SYN_SDC) $(SYN_MACROS) 2>&1 \
+	  | tee $(SYN_DIR)/synth.log
+
+# TOOL VERSIONS
+.PHONY: flow-versions
+flow-versions:
+	@$(SIM_TOOL) --version
+	@$(SYN_TOOL) --version
+	@$(EQ_TOOL) --version
+	@$(PNR_TOOL) -version
