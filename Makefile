@@ -1,0 +1,131 @@
+SHELL        := /bin/bash
+.SHELLFLAGS  := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+TOP          ?= mrw_top
+RTL_F        ?= rtl/mrw.f
+BUILD        ?= build
+TESTS        ?= dv/tests/tests.txt
+TB_DIR       ?= dv
+C_LIST       ?= dv/model/model.f
+JOBS         ?= $(shell nproc)
+VLT_WAIVERS  ?= rtl/lint/verilator.vlt
+
+# Parameter corners linted besides the default build, one corner a word
+LINT_CORNERS ?= min max
+CORNER_min   := -GNUM_CH=1 -GLANES_PER_CH=1 -GTAPS_PER_UI=32 -GNUM_FSP=2
+CORNER_max   := -GNUM_CH=4 -GLANES_PER_CH=4 -GTAPS_PER_UI=256 -GNUM_FSP=8
+
+include tools/flow.mk
+
+.PHONY: all lint test elab synth mutants check-files check-tools versions clean
+
+all: lint test elab
+
+# FILE AND TOOL CHECKS
+check-files:
+	@for f in $(RTL_F) $(VLT_WAIVERS) $(RAM_MODELS); do \
+	  [ -f "$$f" ] || { echo "error: $$f does not exist" >&2; exit 1; }; done
+	@missing=0; while read -r f || [ -n "$$f" ]; do \
+	  case "$$f" in ''|'#'*|+*|-*) continue;; esac; \
+	  [ -f "$$f" ] || { echo "error: $$f, listed in $(RTL_F), does not exist" >&2; missing=1; }; \
+	done < $(RTL_F); [ $$missing -eq 0 ]
+
+check-tools: check-flow-tools
+	@$(call require_tool,$(VERILATOR))
+	@$(call require_tool,slang)
+	@$(call require_tool,python3)
+	@$(call require_tool,make)
+	@$(call require_tool,g++)
+	@$(call require_tool,verible-verilog-format)
+
+# LINT
+lint: check-files
+	@$(call require_tool,$(VERILATOR))
+	@$(call require_tool,slang)
+	@echo "lint: $(TOP), default build"
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module $(TOP)
+	slang -q -Werror -f $(RTL_F) --top $(TOP)
+	@echo "lint: $(TOP), macro build"
+	$(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) +define+MRW_MACROS $(RAM_MODELS) -f $(RTL_F) --top-module $(TOP)
+	slang -q -Werror -D MRW_MACROS $(RAM_MODELS) -f $(RTL_F) --top $(TOP)
+	@for corner in $(LINT_CORNERS); do \
+	  case $$corner in \
+	    min) params="$(CORNER_min)";; \
+	    max) params="$(CORNER_max)";; \
+	    *) echo "error: unknown lint corner $$corner" >&2; exit 1;; \
+	  esac; \
+	  echo "lint: $(TOP), corner $$corner"; \
+	  $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module $(TOP) $$params; \
+	  slang -q -Werror -f $(RTL_F) --top $(TOP) $$params; \
+	done
+	@echo "lint: clean"
+
+# SIMULATION TESTS
+test: check-files check-sim-tool
+	@$(call require_tool,python3)
+	@$(call require_tool,$(VERILATOR))
+	python3 tools/run_tests.py --tests $(TESTS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
+	  --tb-dir $(TB_DIR) \
+	  --out $(BUILD)/test --jobs $(JOBS)
+
+# ELABORATION
+elab: flow-elab flow-elab-macros
+
+flow-elab flow-elab-macros: check-files
+
+# SYNTHESIS
+synth: check-files flow-synth
+
+# FORMAL
+# The SymbiYosys tasks of dv/formal/proofs.txt, one result line each. Any task
+# that fails, is undecided or runs past its time limit fails the target.
+FORMAL_LIST    ?= dv/formal/proofs.txt
+FORMAL_TIMEOUT ?= 540
+
+.PHONY: formal
+formal: check-files
+	@$(call require_tool,sby)
+	@$(call require_tool,yosys)
+	@$(call require_tool,yosys-abc)
+	@$(call require_tool,python3)
+	TMPDIR=/tmp python3 dv/formal/run_formal.py --list $(FORMAL_LIST) --out $(BUILD)/formal \
+	  --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT)
+
+# MUTANTS
+# The deliberate test bugs of dv/mutants/mutants.tsv, each on a copy of rtl/
+mutants: check-files check-sim-tool
+	@$(call require_tool,python3)
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --dispositions dv/mutants/dispositions.tsv \
+	  --out $(BUILD)/mutants --jobs $(JOBS)
+
+# COVERAGE
+# Line, branch and cover-point coverage of the RTL under Verilator, from the builds of
+# the vlt lines of the test list. The coverage options ride on the ordinary test
+# build as a target-specific addition, so both builds keep the same settings.
+VLT_COVERAGE_OPTS ?= --coverage-line --coverage-user dv/coverage/verilator.vlt
+COVERAGE_EXCL     ?= dv/coverage/exclusions
+COVERAGE_FLAGS    ?=
+
+.PHONY: coverage vlt-cov-build clean-coverage
+coverage: check-files
+	@$(call require_tool,python3)
+	@$(call require_tool,$(VERILATOR))
+	@$(call require_tool,verilator_coverage)
+	python3 dv/scripts/coverage.py --tests $(TESTS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
+	  --tb-dir $(TB_DIR) --exclusions $(COVERAGE_EXCL) \
+	  --out $(BUILD)/coverage --jobs $(JOBS) $(COVERAGE_FLAGS)
+
+vlt-cov-build: VLT_OPTS += $(VLT_COVERAGE_OPTS)
+vlt-cov-build: vlt-build
+
+clean: clean-coverage
+clean-coverage:
+	rm -rf $(BUILD)/coverage
+
+versions: flow-versions
+	@$(VERILATOR) --version
+	@slang --version
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab

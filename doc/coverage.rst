@@ -1,0 +1,201 @@
+Coverage
+========
+
+We measure line and branch coverage of the RTL with Verilator, on the same
+testbenches the simulator runs (``mrw_tb`` and ``mrw_eye_tb``, plus the
+SECDED smoke testbench). The target is 90% of the lines and 90% of the
+branches of the RTL in ``rtl/mrw.f``, over all units together, with every
+exclusion carrying its reason. The cover properties of the checkers are
+counted in the same run, and each must be hit at least once.
+
+How it runs
+-----------
+
+``make coverage`` builds one Verilator model for every testbench and
+parameter set that has a ``vlt`` line in the test list. The models are the
+ordinary test builds with ``--coverage-line --coverage-user`` added. Line
+points in the testbench and checkers are switched off by a configuration file
+(``dv/coverage/verilator.vlt``), because only the RTL is measured and the
+top-level model is large.
+
+Every line of the test list that uses one of these models is then run against
+it, ``vlt`` or not. A run counts only when it passes by the rule of
+``make test``. A failing ``vlt`` line fails the target, because the data set
+would be incomplete. A line without ``vlt`` that fails under Verilator is
+reported as ``SKIP`` and left out. The data files are merged with
+``verilator_coverage`` after the instance path is stripped from every point,
+so the eye search unit testbench and the top level add up on the same source
+lines.
+
+The results are written under ``build/coverage``:
+
+=================== ==========================================================
+File                Contents
+=================== ==========================================================
+``summary.txt``     lines and branches per module and in total, cover points
+``uncovered.txt``   every line and branch of the RTL with a count of zero
+``annotated/``      sources annotated by ``verilator_coverage``, zero counts
+                    marked ``%000000``
+``merged.info``     the merged data in lcov form
+``runs/``           one log and one data file per run
+=================== ==========================================================
+
+Note that an annotated file starts with one header line, so its line numbers
+are one above those of the source.
+
+The target fails when the line or branch total is below 90%, when a cover
+point has no hit, when an exclusion matches no point, when a file of
+``rtl/mrw.f`` was read by no model, or when a figure or record cannot be
+parsed. A file that a model read but that produced no point
+(``mrw_train_engine``) is listed as such.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions`` holds one exclusion a line, as a file, a line range
+or a function name, optionally limited to lines or branches, followed by its
+reason. A function name is looked up in the current source, so the exclusion
+follows the function when the file is edited.
+
+================================================= =====================================================
+Excluded                                          Reason
+================================================= =====================================================
+``mrw_ucode_pkg`` (whole file)                    builder functions of the program ROM constant,
+                                                  folded at elaboration
+``encode_constant``, ``kind_reset_codewords``     build ``KIND_RESET_CW``, folded at elaboration
+(``mrw_cfg_tables``)
+``slot_table``, ``encode_const``, ``reset_table`` build ``WORD_SLOT`` and ``WORD_RESET_CW``, folded
+(``mrw_trim_driver``)                             at elaboration
+``word_index`` (``mrw_trim_driver``)              an ``if`` arm holding only a ``return`` is never
+                                                  counted
+branches of ``slot_kind`` (``mrw_pkg``)           as ``word_index``, and the falling counts of the
+                                                  following ``else`` arms show every arm is taken
+``offset_add`` (``mrw_trim_driver``)              a ``case`` arm holding only a ``return`` is never
+                                                  counted
+``item_entry`` (``mrw_recovery``)                 as ``offset_add``
+================================================= =====================================================
+
+Both ``return`` limits are those of Verilator 5.052. The ``if`` form was shown
+on a small probe module, in which such an arm counted zero although the
+function's results prove it was taken. The ``case`` form shows in
+``item_entry`` itself, whose ``case`` line counts 48 while every arm counts
+zero. Note that the saturation arms of ``offset_add`` are therefore not
+measured at all.
+
+The SRAM macro model (``rtl/sim``) is not measured, because the coverage
+models use the default build with flop RAMs.
+
+Results
+-------
+
+The figures below were measured by ``make coverage BUILD=build/coverage/final``
+on the current tree, which built every model afresh and took 7 min 25 s.
+Of the 54 lines of the test list on these models, 43 passed and were merged.
+The other 11, all without ``vlt``, failed under Verilator and were left out
+(see Known issues).
+
+==================== ======== ========== ===========================================================
+Unit                 Lines %  Branches % Not covered
+==================== ======== ========== ===========================================================
+``mrw_pkg``          100.00   excluded   branches of ``slot_kind``, see Exclusions
+``mrw_ucode_pkg``    excluded excluded   folded at elaboration
+``mrw_rst_sync``     100.00   100.00
+``mrw_secded_enc``   100.00   100.00
+``mrw_secded_dec``   100.00   100.00
+``mrw_ram_sp``       100.00   100.00
+``mrw_cfg_tables``    80.92    85.71     scrub write-back of table words, UE reports
+``mrw_apb_regs``      98.99    96.43     phyupd timeout counter
+``mrw_trim_store``    97.59    96.97     UE report of an APB read, a mirror write pending on APB
+``mrw_trim_driver``   93.61    92.44     negative and carrying steps of ``delay_add``, trim bus
+                                         hold on an uncorrectable word
+``mrw_recovery``      91.33    95.92     command timeouts, orphaned hold, UE Vref fallback
+``mrw_dfi_ctrl``      85.95    83.61     job abort in several states, step timeout, PHY update
+                                         requests
+``mrw_safe_state``    89.86    92.86     default and MR-table causes reported by the register file
+``mrw_pattern``      100.00    96.30     a response with more beats than expected
+``mrw_eye_search``    97.05    95.49     a scan that runs out of positions, default arms
+``mrw_train_seq``     94.00    98.94     ``OP_TWR``, probe write with no lane left, default arms
+``mrw_drift_track``  100.00   100.00
+``mrw_lockstep``     100.00   100.00
+``mrw_train_engine`` no point no point   read by the model, produced no point
+``mrw_top``          100.00   100.00
+**Total**             93.80    94.87     2072 of 2209 lines, 1478 of 1558 branches
+==================== ======== ========== ===========================================================
+
+Both cover properties of ``mrw_apb_chk`` were hit (``c_shadow_access``
+8662 times, ``c_error_response`` 14800 times). They are the only cover
+properties in the checkers so far, and the test plan lists no further cover
+points.
+
+The annotated files mark excluded lines ``%000000`` like any other, because
+``verilator_coverage`` does not read the exclusion file.
+
+Gaps and the tests that would close them
+----------------------------------------
+
+Line numbers below are source line numbers, as in ``uncovered.txt``.
+
+* ``mrw_safe_state`` (63 to 71): the default and MR-table causes reported
+  by the register file are never captured. A missing test should flip two
+  bits of a default-table word and of an MR-table entry, then read each by
+  APB and, for the MR table, through an engine.
+* ``mrw_cfg_tables`` (149 to 176, 277 to 282, 324 to 375): scrub write-back
+  and UE reports need single- and double-bit flips in an MR-table entry and
+  a default-table word (the planned *Uncorrectable default word* case).
+* ``mrw_dfi_ctrl`` (307 to 426): job abort in the default-load, job, mirror
+  and timeout-load states, the step timeout and the late bulk load. A
+  responder that stops taking commands during CBT (step timeout) and upsets
+  timed into each handshake state would reach them. The PHY update request
+  (532 to 547) is never raised in the merged runs. The planned *phyupd
+  withheld* test (no ``dfi_ctrlupd_req``, ``dfi_phyupd_ack`` held low past
+  the limit, then granted) would cover it and the counter in
+  ``mrw_apb_regs`` (502 to 504).
+* ``mrw_recovery`` (144 to 293): a recovery command not taken within
+  ``STEP_LIMIT`` needs a responder that holds ``cmd_req_ready`` low during
+  recovery, the orphaned hold (156 to 157) an abort while a command is held,
+  and the Vref fallback (144 to 145) an uncorrectable CA or write Vref entry.
+* ``mrw_trim_store`` (253 to 254, 402 to 407): an APB access to a bank while
+  a mirror write to it is pending, and a double-bit flip in a shadow word
+  that an APB read then reads.
+* ``mrw_trim_driver`` (154 to 167, 370 to 373, 468 to 478): no delay step is
+  negative or carries across a UI, no write DQ delta from the oscillator
+  tracker reaches the driver, and the trim bus never holds its value for an
+  uncorrectable word. A drift test that moves the oscillator count both
+  ways, on words trained near ``{0, 0}`` and ``{255, T-1}`` (the planned
+  *Drift residual* case), and a double-bit flip in an active word would
+  cover them.
+* ``mrw_train_seq`` (369 to 394): ``OP_TWR`` is never executed, and the
+  probe write with no lane left needs a probe with one lane in the mask. The
+  default arms (280, 383 to 394, 522) are reachable only from an illegal
+  state value, which an upset test forcing an unused encoding would reach.
+* ``mrw_eye_search`` (241 to 246): a coarse or left scan that runs out of
+  positions needs a window at the top of the delay range in ``mrw_eye_tb``.
+  Lines 292, 312 to 314 and 683 are default arms, as in the sequencer. We
+  did not analyse the other zero lines of this unit (222 to 417).
+* ``mrw_pattern`` (116): a response with more beats than ``BEATS_PER_RSP``
+  before its last beat needs a responder mode that sends extra beats.
+
+Known issues
+------------
+
+* The top-level coverage model is large. Its largest C++ file was 111 MB
+  when measured, and an earlier attempt with the testbench points still on
+  (167 MB) was stopped by the kernel when the machine ran out of memory.
+  One run of ``make coverage`` took 16 min 45 s on a loaded machine, against
+  the 10 min aim. The run above took 7 min 25 s.
+* 11 lines without ``vlt`` fail under Verilator and are left out.
+
+  - ``fault_engine_a``, ``fault_engine_b``, ``fault_store_single`` and
+    ``fault_store_double`` (8 lines) stop at once with "is not built under
+    Verilator", so the testbench leaves them out of Verilator models and their
+    stimulus cannot count towards coverage as things stand.
+  - ``boot_random`` seeds 1 to 3 stop at time zero on a checker assertion
+    (``a_no_trim_write_with_rsp_outstanding`` in ``mrw_train_seq_chk`` for
+    seeds 1 and 3, ``a_repair_after_sweep`` in ``mrw_trim_store_chk`` for
+    seed 2). A possible cause, not confirmed, is that
+    ``+verilator+rand+reset+2`` also randomizes the testbench and checkers.
+
+  We did not check whether these lines pass in the simulator.
+* The parameter sets without a ``vlt`` line (for example
+  ``-GNUM_CH=4 -GLANES_PER_CH=4``) are not measured. ``--all-builds`` builds
+  them too, at about one more model build each.
