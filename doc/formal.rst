@@ -60,8 +60,8 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - T = 32
      - smtbmc bitwuzla
      - bounded, depth 10
-     - fails, known issue
-     - 235
+     - pass
+     - 30
      - ``make formal``
    * - Every single flip corrected, every double flip flagged
      - ``mrw_secded_enc``, ``mrw_secded_dec``
@@ -154,15 +154,10 @@ Assumptions
 Known issues
 ------------
 
-* Decode proof fails. In the counterexample ``dfi_drv_load_bulk`` is high in
-  two cycles in a row, a bulk load then writes an uncorrectable codeword (all
-  ones) into the OSC_BASE word (slot 24), no other write follows, and
-  ``drv_safe_active_ue.valid`` stays low for the 5 cycles checked after the
-  word lands. From the ports we cannot tell whether the driver checks active
-  words later than 4 cycles after they land, does not check bulk-loaded words,
-  or reacts to the repeated load pulse, which the DFI unit may never send. The
-  next step is to assume one load pulse per bulk load and to lengthen the
-  bound to the safe-state budget.
+* The decode wrapper first failed because it counted a bulk word as landed
+  while the safe state held the driver frozen, and the driver drops bulk words
+  then. With that case taken out of the wrapper the bounded proof passes. The
+  4-cycle bound is our own choice, well inside the 64-cycle safe-state budget.
 * A delta applied to a word that holds an uncorrectable codeword moved that
   delay on the bus by 19 taps, with a step of 0, in a counterexample of the
   delta wrapper before the correctable-data assumption was added. The safe

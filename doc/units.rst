@@ -1,32 +1,32 @@
 Morwong-PHY units and internal interfaces
-========================================
+=========================================
 
 The block is split into the units below. Shared types, the slot map, the
 command encoding and the register addresses are in ``mrw_pkg``. Every unit
 takes ``clk`` and the synchronized active-low ``rst_n``. Internal signals are
 named ``source_destination_meaning``; a registered signal ends in ``_q``.
 
-============================ ============================================================
-Module                       Holds
-============================ ============================================================
-``mrw_top``                  the units and their wiring, the reset synchronizer
-``mrw_rst_sync``             reset synchronizer wrapper
-``mrw_secded_enc``           SECDED encoder, combinational
-``mrw_secded_dec``           SECDED decoder, combinational
-``mrw_ram_sp``               single-port RAM wrapper (flops or macro)
-``mrw_apb_regs``             APB4 completer, registers, MR table, default table
-``mrw_trim_store``           shadow banks, per-bank arbiter, init sweep
-``mrw_trim_driver``          active bank, decoders, trim bus, gating, loads, mirror
-``mrw_dfi_ctrl``             DFI handshake, job selection, update windows
-``mrw_safe_state``           fault latch, cause capture, freeze, default load
-``mrw_recovery``             training-mode exits and default Vref MRWs after an abort
-``mrw_lockstep``             engines A and B, delay lines, comparator
-``mrw_train_engine``         one training engine
-``mrw_train_seq``            micro-sequencer and its program ROM
-``mrw_eye_search``           pass counts, votes, coarse and fine search, centring
-``mrw_pattern``              expected data and per-bit checker
-``mrw_drift_track``          oscillator tracking and gate tracking
-============================ ============================================================
+==================== ========================================================
+Module               Holds
+==================== ========================================================
+``mrw_top``          the units and their wiring, the reset synchronizer
+``mrw_rst_sync``     reset synchronizer wrapper
+``mrw_secded_enc``   SECDED encoder, combinational
+``mrw_secded_dec``   SECDED decoder, combinational
+``mrw_ram_sp``       single-port RAM wrapper (flops or macro)
+``mrw_apb_regs``     APB4 completer, registers, MR table, default table
+``mrw_trim_store``   shadow banks, per-bank arbiter, init sweep
+``mrw_trim_driver``  active bank, decoders, trim bus, gating, loads, mirror
+``mrw_dfi_ctrl``     DFI handshake, job selection, update windows
+``mrw_safe_state``   fault latch, cause capture, freeze, default load
+``mrw_recovery``     training-mode exits and default Vref MRWs after an abort
+``mrw_lockstep``     engines A and B, delay lines, comparator
+``mrw_train_engine`` one training engine
+``mrw_train_seq``    micro-sequencer and its program ROM
+``mrw_eye_search``   pass counts, votes, coarse and fine search, centring
+``mrw_pattern``      expected data and per-bit checker
+``mrw_drift_track``  oscillator tracking and gate tracking
+==================== ========================================================
 
 Primitives
 ----------
@@ -56,40 +56,40 @@ Engine boundary
 compares engine A's outputs, delayed two cycles, with engine B's. The engine
 ports are:
 
-============================== === ======================= ===============================================
-Port                           Dir Type                    Meaning
-============================== === ======================= ===============================================
-``safe_eng_abort``             in  logic                   holds every engine register at its reset value
-``dfi_eng_job_start``          in  logic                   one-cycle pulse, start ``dfi_eng_job``
-``dfi_eng_job``                in  job_e                   TRAIN or RESTORE
-``dfi_eng_hs_busy``            in  logic                   a handshake is in progress
-``dfi_eng_win_grant``          in  [NUM_CH-1:0]            window open on the channel
-``regs_eng_cfg``               in  fsp_cfg_t               configuration of the active set point
-``regs_eng_mrt_rd_data``       in  mrt_entry_t             MR table entry, cycle after the request
-``drv_eng_trim_rd_data``       in  trim_data_t             active word, cycle after the request
-``cmd_req_ready``              in  logic
-``cmd_rsp_valid``              in  logic
-``cmd_rsp_ch``                 in  [1:0]
-``cmd_rsp_last``               in  logic
-``cmd_rsp_data``               in  [BEAT_W-1:0]
-``phy_gate_early``             in  [NUM_CH*L-1:0]
-``phy_gate_late``              in  [NUM_CH*L-1:0]
-``eng_cmd_valid``              out logic
-``eng_cmd_req``                out cmd_req_t
-``eng_cmd_data``               out [BEAT_W-1:0]
-``eng_drv_trim_wr``            out trim_wr_t
-``eng_drv_trim_rd``            out trim_rd_t
-``eng_drv_delta``              out trim_delta_t
-``eng_regs_mrt_rd_valid``      out logic
-``eng_regs_mrt_rd_idx``        out [4:0]
-``eng_dfi_phyupd_req``         out [NUM_CH-1:0]        tracker asks for a window
-``eng_dfi_step_pending``       out [NUM_CH-1:0]        a drift or gate step waits for a window
-``eng_dfi_job_done``           out logic               one-cycle pulse
-``eng_dfi_job_status``         out job_status_e        with the pulse
-``eng_dfi_timeout_ch``         out [1:0]               with JOB_TIMEOUT
-``eng_dfi_step_err``           out [7:0]               per step, with the pulse
-``eng_ls_signature``           out [63:0]              XOR fold of every engine state register
-============================== === ======================= ===============================================
+========================= === ============== ==============================================
+Port                      Dir Type           Meaning
+========================= === ============== ==============================================
+``safe_eng_abort``        in  logic          holds every engine register at its reset value
+``dfi_eng_job_start``     in  logic          one-cycle pulse, start ``dfi_eng_job``
+``dfi_eng_job``           in  job_e          TRAIN or RESTORE
+``dfi_eng_hs_busy``       in  logic          a handshake is in progress
+``dfi_eng_win_grant``     in  [NUM_CH-1:0]   window open on the channel
+``regs_eng_cfg``          in  fsp_cfg_t      configuration of the active set point
+``regs_eng_mrt_rd_data``  in  mrt_entry_t    MR table entry, cycle after the request
+``drv_eng_trim_rd_data``  in  trim_data_t    active word, cycle after the request
+``cmd_req_ready``         in  logic
+``cmd_rsp_valid``         in  logic
+``cmd_rsp_ch``            in  [1:0]
+``cmd_rsp_last``          in  logic
+``cmd_rsp_data``          in  [BEAT_W-1:0]
+``phy_gate_early``        in  [NUM_CH*L-1:0]
+``phy_gate_late``         in  [NUM_CH*L-1:0]
+``eng_cmd_valid``         out logic
+``eng_cmd_req``           out cmd_req_t
+``eng_cmd_data``          out [BEAT_W-1:0]
+``eng_drv_trim_wr``       out trim_wr_t
+``eng_drv_trim_rd``       out trim_rd_t
+``eng_drv_delta``         out trim_delta_t
+``eng_regs_mrt_rd_valid`` out logic
+``eng_regs_mrt_rd_idx``   out [4:0]
+``eng_dfi_phyupd_req``    out [NUM_CH-1:0]   tracker asks for a window
+``eng_dfi_step_pending``  out [NUM_CH-1:0]   a drift or gate step waits for a window
+``eng_dfi_job_done``      out logic          one-cycle pulse
+``eng_dfi_job_status``    out job_status_e   with the pulse
+``eng_dfi_timeout_ch``    out [1:0]          with JOB_TIMEOUT
+``eng_dfi_step_err``      out [7:0]          per step, with the pulse
+``eng_ls_signature``      out [63:0]         XOR fold of every engine state register
+========================= === ============== ==============================================
 
 Everything listed as an engine output is compared. The signature is the
 concatenation of the sequencer's, eye search's, pattern unit's and drift
@@ -101,29 +101,29 @@ Inside the engine
 ``mrw_eye_search #(NUM_UNITS, TAPS_PER_UI)`` searches for up to
 ``NUM_UNITS = 8 * L`` units in parallel; the gate step uses units 0 to L-1.
 
-========================== === ========================= ==================================================
-Port                       Dir Type                      Meaning
-========================== === ========================= ==================================================
-``seq_eye_clear``          in  logic                     synchronous clear (abort)
-``seq_eye_start``          in  logic                     pulse, starts a search with the values below
-``seq_eye_unit_en``        in  [NUM_UNITS-1:0]           units searched
-``seq_eye_range_start``    in  delay_t                   R0
-``seq_eye_coarse_step``    in  [8:0]                     S in taps, 1 to TAPS_PER_UI
-``seq_eye_min_run``        in  [7:0]                     F in taps
-``seq_eye_points``         in  [7:0]                     N
-``seq_eye_passes``         in  [2:0]                     P
-``eye_seq_probe_valid``    out logic                     a probe position is ready
-``eye_seq_probe_uniform``  out logic                     every unit in the mask is at probe_pos[0]
-``eye_seq_probe_mask``     out [NUM_UNITS-1:0]           units taking part in this probe
-``eye_seq_probe_pos``      out delay_t [NUM_UNITS-1:0]   position per unit
-``seq_eye_probe_ack``      in  logic                     pulse, trims written, commands follow
-``seq_eye_pass_valid``     in  logic                     pulse, one command's result
-``seq_eye_pass``           in  [NUM_UNITS-1:0]           units that passed that command
-``eye_seq_done``           out logic                     pulse, search finished
-``eye_seq_found``          out [NUM_UNITS-1:0]           unit has a centre, valid with done and after
-``eye_seq_center``         out delay_t [NUM_UNITS-1:0]   centre, valid with done and after
-``eye_seq_signature``      out [15:0]
-========================== === ========================= ==================================================
+========================= === ======================= ============================================
+Port                      Dir Type                    Meaning
+========================= === ======================= ============================================
+``seq_eye_clear``         in  logic                   synchronous clear (abort)
+``seq_eye_start``         in  logic                   pulse, starts a search with the values below
+``seq_eye_unit_en``       in  [NUM_UNITS-1:0]         units searched
+``seq_eye_range_start``   in  delay_t                 R0
+``seq_eye_coarse_step``   in  [8:0]                   S in taps, 1 to TAPS_PER_UI
+``seq_eye_min_run``       in  [7:0]                   F in taps
+``seq_eye_points``        in  [7:0]                   N
+``seq_eye_passes``        in  [2:0]                   P
+``eye_seq_probe_valid``   out logic                   a probe position is ready
+``eye_seq_probe_uniform`` out logic                   every unit in the mask is at probe_pos[0]
+``eye_seq_probe_mask``    out [NUM_UNITS-1:0]         units taking part in this probe
+``eye_seq_probe_pos``     out delay_t [NUM_UNITS-1:0] position per unit
+``seq_eye_probe_ack``     in  logic                   pulse, trims written, commands follow
+``seq_eye_pass_valid``    in  logic                   pulse, one command's result
+``seq_eye_pass``          in  [NUM_UNITS-1:0]         units that passed that command
+``eye_seq_done``          out logic                   pulse, search finished
+``eye_seq_found``         out [NUM_UNITS-1:0]         unit has a centre, valid with done and after
+``eye_seq_center``        out delay_t [NUM_UNITS-1:0] centre, valid with done and after
+``eye_seq_signature``     out [15:0]
+========================= === ======================= ============================================
 
 After ``seq_eye_probe_ack`` the eye search expects exactly P
 ``seq_eye_pass_valid`` pulses, votes, and then offers the next probe or
@@ -131,22 +131,22 @@ finishes.
 
 ``mrw_pattern #(LANES_PER_CH)``:
 
-========================== === ==================== ===================================================
-Port                       Dir Type                 Meaning
-========================== === ==================== ===================================================
-``seq_pat_clear``          in  logic                synchronous clear
-``seq_pat_load``           in  logic                pulse, take the calibration pattern below
-``seq_pat_lo``             in  [7:0]                pattern, transfers 0 to 7
-``seq_pat_hi``             in  [7:0]                pattern, transfers 8 to 15
-``seq_pat_inv``            in  [7:0]                invert mask for DQ bit 0 to 7
-``seq_pat_rsp_valid``      in  logic                response beat of the channel under training
-``seq_pat_rsp_last``       in  logic
-``seq_pat_rsp_data``       in  [BEAT_W-1:0]
-``pat_seq_result_valid``   out logic                pulse, cycle after the last beat of a response
-``pat_seq_dq_pass``        out [8*L-1:0]            per-DQ pass of that response
-``pat_seq_lane_pass``      out [L-1:0]              AND of each lane's DQ passes
-``pat_seq_signature``      out [15:0]
-========================== === ==================== ===================================================
+======================== === ============ ==============================================
+Port                     Dir Type         Meaning
+======================== === ============ ==============================================
+``seq_pat_clear``        in  logic        synchronous clear
+``seq_pat_load``         in  logic        pulse, take the calibration pattern below
+``seq_pat_lo``           in  [7:0]        pattern, transfers 0 to 7
+``seq_pat_hi``           in  [7:0]        pattern, transfers 8 to 15
+``seq_pat_inv``          in  [7:0]        invert mask for DQ bit 0 to 7
+``seq_pat_rsp_valid``    in  logic        response beat of the channel under training
+``seq_pat_rsp_last``     in  logic
+``seq_pat_rsp_data``     in  [BEAT_W-1:0]
+``pat_seq_result_valid`` out logic        pulse, cycle after the last beat of a response
+``pat_seq_dq_pass``      out [8*L-1:0]    per-DQ pass of that response
+``pat_seq_lane_pass``    out [L-1:0]      AND of each lane's DQ passes
+``pat_seq_signature``    out [15:0]
+======================== === ============ ==============================================
 
 Around the engines
 ------------------
@@ -154,40 +154,40 @@ Around the engines
 ``mrw_trim_driver`` owns the active bank. Its ports, besides the engine
 ports above and the trim bus:
 
-================================ === ===================================== =================================================
-Port                             Dir Type                                  Meaning
-================================ === ===================================== =================================================
-``dfi_drv_active_fsp``           in  [2:0]                                 set point whose shadow words are mirrored
-``dfi_drv_train_open``           in  logic                                 training writes accepted
-``dfi_drv_win_open``             in  [NUM_CH-1:0]                          deltas accepted on the channel
-``dfi_drv_load_dflt``            in  logic                                 pulse, load defaults into the channels in the mask
-``dfi_drv_load_bulk``            in  logic                                 pulse, bulk load the active set point
-``dfi_drv_load_ch_mask``         in  [NUM_CH-1:0]                          channels for a default load
-``drv_dfi_load_done``            out logic                                 pulse, the load has landed
-``dfi_drv_mirror_all``           in  logic                                 pulse, mark every defined word dirty
-``drv_dfi_mirror_idle``          out logic                                 no dirty word
-``regs_drv_dflt``                in  trim_data_t [NUM_KINDS-1:0]           decoded defaults of the active set point
-``regs_drv_dflt_ue``             in  [NUM_KINDS-1:0]                       that default word is uncorrectable
-``safe_drv_freeze``              in  logic                                 block training writes and deltas
-``safe_drv_load_dflt``           in  logic                                 pulse, load defaults into every channel
-``drv_safe_active_ue``           out ue_report_t                           active word uncorrectable
-``drv_safe_dflt_ue``             out ue_report_t                           a default load used an uncorrectable word
-``regs_drv_rd_ch``               in  [1:0]                                 active-window read address
-``regs_drv_rd_slot``             in  [6:0]
-``drv_regs_rd_data``             out trim_data_t                           data, cycle after the address
-``drv_regs_sbe``                 out logic                                 pulse, a single-bit error was corrected
-``drv_store_bulk_req``           out logic                                 pulse
-``drv_store_bulk_fsp``           out [2:0]
-``store_drv_bulk_valid``         in  logic                                 one slot of every channel this cycle
-``store_drv_bulk_slot``          in  [6:0]
-``store_drv_bulk_cw``            in  trim_cw_t [NUM_CH-1:0]                corrected codewords
-``store_drv_bulk_done``          in  logic                                 pulse, after the last slot
-``drv_store_mir_valid``          out [NUM_CH-1:0]
-``drv_store_mir_fsp``            out [2:0]
-``drv_store_mir_slot``           out [NUM_CH-1:0][6:0]
-``drv_store_mir_cw``             out trim_cw_t [NUM_CH-1:0]
-``store_drv_mir_ready``          in  [NUM_CH-1:0]                          the mirror write is taken this cycle
-================================ === ===================================== =================================================
+======================== === =========================== ==================================================
+Port                     Dir Type                        Meaning
+======================== === =========================== ==================================================
+``dfi_drv_active_fsp``   in  [2:0]                       set point whose shadow words are mirrored
+``dfi_drv_train_open``   in  logic                       training writes accepted
+``dfi_drv_win_open``     in  [NUM_CH-1:0]                deltas accepted on the channel
+``dfi_drv_load_dflt``    in  logic                       pulse, load defaults into the channels in the mask
+``dfi_drv_load_bulk``    in  logic                       pulse, bulk load the active set point
+``dfi_drv_load_ch_mask`` in  [NUM_CH-1:0]                channels for a default load
+``drv_dfi_load_done``    out logic                       pulse, the load has landed
+``dfi_drv_mirror_all``   in  logic                       pulse, mark every defined word dirty
+``drv_dfi_mirror_idle``  out logic                       no dirty word
+``regs_drv_dflt``        in  trim_data_t [NUM_KINDS-1:0] decoded defaults of the active set point
+``regs_drv_dflt_ue``     in  [NUM_KINDS-1:0]             that default word is uncorrectable
+``safe_drv_freeze``      in  logic                       block training writes, deltas and bulk words
+``safe_drv_load_dflt``   in  logic                       pulse, load defaults into every channel
+``drv_safe_active_ue``   out ue_report_t                 active word uncorrectable
+``drv_safe_dflt_ue``     out ue_report_t                 a default load used an uncorrectable word
+``regs_drv_rd_ch``       in  [1:0]                       active-window read address
+``regs_drv_rd_slot``     in  [6:0]
+``drv_regs_rd_data``     out trim_data_t                 data, cycle after the address
+``drv_regs_sbe``         out logic                       pulse, a single-bit error was corrected
+``drv_store_bulk_req``   out logic                       pulse
+``drv_store_bulk_fsp``   out [2:0]
+``store_drv_bulk_valid`` in  logic                       one slot of every channel this cycle
+``store_drv_bulk_slot``  in  [6:0]
+``store_drv_bulk_cw``    in  trim_cw_t [NUM_CH-1:0]      corrected codewords
+``store_drv_bulk_done``  in  logic                       pulse, after the last slot
+``drv_store_mir_valid``  out [NUM_CH-1:0]
+``drv_store_mir_fsp``    out [2:0]
+``drv_store_mir_slot``   out [NUM_CH-1:0][6:0]
+``drv_store_mir_cw``     out trim_cw_t [NUM_CH-1:0]
+``store_drv_mir_ready``  in  [NUM_CH-1:0]                the mirror write is taken this cycle
+======================== === =========================== ==================================================
 
 A word is marked dirty by every training write and every delta that changes
 it, and by ``dfi_drv_mirror_all``. The mirror walker writes the lowest dirty
@@ -198,65 +198,65 @@ dirty bit they overwrite.
 ``mrw_trim_store`` serves, per bank and highest first, the init sweep, word
 repairs, the bulk load, mirror writes and APB:
 
-================================ === ================= ==============================================
-Port                             Dir Type              Meaning
-================================ === ================= ==============================================
-``store_init_done``              out logic             the sweep has ended
-``regs_store_req``               in  logic             APB shadow access, held until the ack
-``regs_store_we``                in  logic
-``regs_store_ch``                in  [1:0]
-``regs_store_fsp``               in  [2:0]
-``regs_store_slot``              in  [6:0]
-``regs_store_wdata``             in  trim_data_t
-``store_regs_ack``               out logic             pulse, the access is done
-``store_regs_rdata``             out trim_data_t       corrected read data, with the ack
-``store_regs_ue``                out logic             the read word was uncorrectable, with the ack
-``store_regs_sbe``               out logic             pulse, a corrected single-bit error
-``store_safe_ue``                out ue_report_t       uncorrectable word read by any client
-``safe_store_repair``            in  ue_report_t       rewrite this word with its kind's encoded reset value
-================================ === ================= ==============================================
+===================== === =========== =====================================================
+Port                  Dir Type        Meaning
+===================== === =========== =====================================================
+``store_init_done``   out logic       the sweep has ended
+``regs_store_req``    in  logic       APB shadow access, held until the ack
+``regs_store_we``     in  logic
+``regs_store_ch``     in  [1:0]
+``regs_store_fsp``    in  [2:0]
+``regs_store_slot``   in  [6:0]
+``regs_store_wdata``  in  trim_data_t
+``store_regs_ack``    out logic       pulse, the access is done
+``store_regs_rdata``  out trim_data_t corrected read data, with the ack
+``store_regs_ue``     out logic       the read word was uncorrectable, with the ack
+``store_regs_sbe``    out logic       pulse, a corrected single-bit error
+``store_safe_ue``     out ue_report_t uncorrectable word read by any client
+``safe_store_repair`` in  ue_report_t rewrite this word with its kind's encoded reset value
+===================== === =========== =====================================================
 
 ``mrw_apb_regs`` ports besides APB:
 
-================================ === ===================================== =================================================
-Port                             Dir Type                                  Meaning
-================================ === ===================================== =================================================
-``regs_eng_cfg``                 out fsp_cfg_t                             active set point's configuration, registered
-``eng_regs_mrt_rd_valid``        in  logic                                 MR table read from engine A
-``eng_regs_mrt_rd_idx``          in  [4:0]
-``regs_eng_mrt_rd_data``         out mrt_entry_t                           decoded entry, cycle after the request
-``regs_drv_dflt``                out trim_data_t [NUM_KINDS-1:0]           active row of the default table, decoded, registered
-``regs_drv_dflt_ue``             out [NUM_KINDS-1:0]
-``regs_drv_rd_ch``               out [1:0]                                 active-window read
-``regs_drv_rd_slot``             out [6:0]
-``drv_regs_rd_data``             in  trim_data_t
-``regs_store_*``, ``store_regs_*``   shadow access, as in ``mrw_trim_store``
-``store_init_done``              in  logic
-``dfi_regs_active_fsp``          in  [2:0]
-``dfi_regs_hs_busy``             in  logic                                 a handshake is in progress
-``dfi_regs_hs_fsp``              in  [2:0]                                 its target set point
-``dfi_regs_training``            in  logic                                 a training job runs
-``dfi_regs_complete``            in  logic                                 ``dfi_init_complete``
-``dfi_regs_job_end``             in  logic                                 pulse, a training job ended
-``dfi_regs_job_status``          in  job_status_e                          with the pulse
-``dfi_regs_step_err``            in  [7:0]                                 with the pulse
-``dfi_regs_timeout_ch``          in  [1:0]                                 with the pulse
-``dfi_regs_freq_err``            in  logic                                 pulse
-``dfi_regs_phyupd_timeout``      in  logic                                 pulse
-``dfi_regs_valid_set``           in  [NUM_FSP-1:0]                         pulse mask
-``dfi_regs_valid_clr``           in  [NUM_FSP-1:0]                         pulse mask
-``safe_regs_valid_clr``          in  [NUM_FSP-1:0]                         pulse mask
-``safe_regs_fault``              in  logic                                 fault latched
-``safe_regs_fault_set``          in  logic                                 pulse at entry
-``safe_regs_fault_info``         in  fault_info_t                          held while latched
-``store_regs_sbe``               in  logic
-``drv_regs_sbe``                 in  logic
-``regs_dfi_sp_valid``            out [NUM_FSP-1:0]
-``regs_safe_clear``              out logic                                 pulse, COMMAND.FAULT_CLEAR written
-``regs_safe_mrt_ue``             out ue_report_t                           MR table entry uncorrectable (engine or APB read)
-``regs_safe_dflt_ue``            out ue_report_t                           default word uncorrectable on an APB read
-``regs_irq``                     out logic
-================================ === ===================================== =================================================
+================================== ====== =========================== ====================================================
+Port                               Dir    Type                        Meaning
+================================== ====== =========================== ====================================================
+``regs_eng_cfg``                   out    fsp_cfg_t                   active set point's configuration, registered
+``eng_regs_mrt_rd_valid``          in     logic                       MR table read from engine A
+``eng_regs_mrt_rd_idx``            in     [4:0]
+``regs_eng_mrt_rd_data``           out    mrt_entry_t                 decoded entry, cycle after the request
+``regs_drv_dflt``                  out    trim_data_t [NUM_KINDS-1:0] active row of the default table, decoded, registered
+``regs_drv_dflt_ue``               out    [NUM_KINDS-1:0]
+``regs_drv_rd_ch``                 out    [1:0]                       active-window read
+``regs_drv_rd_slot``               out    [6:0]
+``drv_regs_rd_data``               in     trim_data_t
+``regs_store_*``, ``store_regs_*`` in/out see the store               shadow access, as in ``mrw_trim_store``
+``store_init_done``                in     logic
+``dfi_regs_active_fsp``            in     [2:0]
+``dfi_regs_hs_busy``               in     logic                       a handshake is in progress
+``dfi_regs_hs_fsp``                in     [2:0]                       its target set point
+``dfi_regs_training``              in     logic                       a training job runs
+``dfi_regs_complete``              in     logic                       ``dfi_init_complete``
+``dfi_regs_job_end``               in     logic                       pulse, a training job ended
+``dfi_regs_job_status``            in     job_status_e                with the pulse
+``dfi_regs_step_err``              in     [7:0]                       with the pulse
+``dfi_regs_timeout_ch``            in     [1:0]                       with the pulse
+``dfi_regs_freq_err``              in     logic                       pulse
+``dfi_regs_phyupd_timeout``        in     logic                       pulse
+``dfi_regs_valid_set``             in     [NUM_FSP-1:0]               pulse mask
+``dfi_regs_valid_clr``             in     [NUM_FSP-1:0]               pulse mask
+``safe_regs_valid_clr``            in     [NUM_FSP-1:0]               pulse mask
+``safe_regs_fault``                in     logic                       fault latched
+``safe_regs_fault_set``            in     logic                       pulse at entry
+``safe_regs_fault_info``           in     fault_info_t                held while latched
+``store_regs_sbe``                 in     logic
+``drv_regs_sbe``                   in     logic
+``regs_dfi_sp_valid``              out    [NUM_FSP-1:0]
+``regs_safe_clear``                out    logic                       pulse, COMMAND.FAULT_CLEAR written
+``regs_safe_mrt_ue``               out    ue_report_t                 MR table entry uncorrectable (engine or APB read)
+``regs_safe_dflt_ue``              out    ue_report_t                 default word uncorrectable on an APB read
+``regs_irq``                       out    logic
+================================== ====== =========================== ====================================================
 
 ``mrw_safe_state #(NUM_FSP)`` takes ``ls_safe_mismatch`` (registered
 comparator output), ``store_safe_ue``, ``drv_safe_active_ue``,
@@ -280,3 +280,4 @@ fault, and answers with ``rec_dfi_done``, ``rec_dfi_timeout`` and
 the MR-table read port of ``mrw_apb_regs`` from it (``mux_cmd_*``,
 ``mux_regs_mrt_rd_*``), and a command that engine A had on offer is held on
 the port until it is taken.
+
