@@ -4,37 +4,73 @@ Test plan
 Tests are self-checking and run on fixed seeds from ``dv/tests/tests.txt``.
 Expected values come from the C reference model in ``dv/model`` or from
 testbench computations written from *Morwong-PHY interface specification*.
-The status column says whether the test exists in the suite today.
+Every top-level run also carries the bound checkers of ``dv/checkers``.
 
 Top level
 ---------
 
-================== ============================================================ ==========
-Test               What it shows                                                Status
-================== ============================================================ ==========
-reg_access         Reset value, access type, PSLVERR cases and wait states of   STATUS_reg_access
-                   every register, table entry and window address.
-reset_traffic      Reset in mid APB traffic and mid training, the in-reset      STATUS_reset_traffic
-                   port behaviour, an APB access and a DFI init request in
-                   the first cycle after reset.
-boot_random        Boot and training from a random state of every flop, with    STATUS_boot_random
-                   the comparator quiet throughout (DR-01).
-gate_train         Read-gate training of every lane through both engines,       STATUS_gate_train
-                   every trim write against the model, random backpressure,
-                   windows straddling a UI, narrow windows, a lane without a
-                   window.
-freq_change        Frequency change to an untrained and back to a trained set   STATUS_freq_change
-                   point: nothing moves before ``dfi_init_start`` falls
-                   (DR-17), restore MRWs (DR-03), an out-of-range index.
-================== ============================================================ ==========
+===================== ============================================================
+Test                  What it shows
+===================== ============================================================
+reg_access            Reset value, access type, PSLVERR cases and wait states of
+                      every register, table entry and window address.
+reset_traffic         Reset in mid APB traffic and mid training, the in-reset port
+                      behaviour, an APB access and a DFI init request in the first
+                      cycle after reset.
+boot_random           Boot and training from a random state of every flop, with the
+                      comparator quiet throughout (DR-01).
+gate_train            Read-gate training of every lane through both engines, every
+                      trim write against the model, random backpressure, windows
+                      straddling a UI, narrow windows, a lane without a window.
+freq_change           Frequency change to an untrained and back to a trained set
+                      point: nothing moves before ``dfi_init_start`` falls (DR-17),
+                      restore MRWs (DR-03), an out-of-range index.
+fault_engine_a, _b    Single-flop upsets in engine A or B at random times in boot,
+                      training, handshakes and update windows: the whole safe-state
+                      sequence, recovery MRWs, clear and retrain, and the latency
+                      from the first differing output to defaults on the trim bus.
+fault_store_single    Single-bit flips in every store: corrected, counted, no fault,
+                      no trim-bus change.
+fault_store_double    Double-bit flips in every store, found by each reader: cause,
+                      location, repair of the word.
+ls_mid_freq           Mismatch in the middle of a frequency change.
+ls_in_window          Mismatch inside a ctrlupd window and during training.
+clear_and_fault       A new fault in the cycle the clear takes effect.
+sbe_on_write          Single-bit flip in the cycle a write, delta or default load
+                      lands on the word (DR-06).
+fault_then_switch     Frequency change while the fault is latched, then clear and
+                      retrain (DR-08).
+switch_then_mismatch  Upset next to a set-point switch clears both valid bits
+                      (DR-21).
+mirror_drain          Gate delta just before a bulk load of the same set point
+                      (DR-20).
+bad_default           Uncorrectable default and shadow words: clear and retrain
+                      recover without a reset (DR-19).
+abort_recovery        Training-mode exits and default Vref MRWs before
+                      ``dfi_init_complete`` after an abort (DR-16).
+===================== ============================================================
 
 Eye search unit
 ---------------
 
 The eye search has a testbench of its own (``mrw_eye_tb``), driven through
 the unit's ports and checked probe by probe against the model: basic
-windows, windows straddling a UI boundary, noisy edges, and
-``TAPS_PER_UI`` of 64, 100 and 256.
+windows, windows straddling a UI boundary, noisy edges, twin windows for the
+tie rule, windows at the scan edges, clear and reset in mid search, and
+``TAPS_PER_UI`` of 32, 64, 100 and 256.
+
+Other checks
+------------
+
+============================ ==========================================================
+Target                       What it runs
+============================ ==========================================================
+``make formal``              Lockstep, window, decode, delta and drift-step invariants
+                             (see the formal note).
+``make coverage``            Line and branch coverage of the RTL under Verilator.
+``make mutants``             The deliberate test bugs of ``dv/mutants/mutants.tsv``.
+``make synth``               Synthesis and timing of the default build.
+============================ ==========================================================
 
 Planned
 -------
@@ -45,25 +81,15 @@ need.
 ================================== ==============================================================
 Case                               Check
 ================================== ==============================================================
-Fault injection                    Single-flop upsets forced in engine A and in engine B at random
-                                   times, single- and double-bit flips in every store; safe state
-                                   every time, latency to defaults at most 64 cycles.
-Abort recovery (DR-16)             An upset during a write 2D sweep and a step timeout during CBT:
-                                   the command port shows CBT_EXIT, WL_EXIT and the default Vref
-                                   MRWs before ``dfi_init_complete`` rises.
 Restore after absence (DR-18)      Train set point 0, run 400,000 cycles on set point 1 with drift,
                                    return: residual within 3 taps from ``dfi_init_complete`` on.
-Uncorrectable default word (DR-19) Double-bit flip in a locked default word, clear, retrain: the
-                                   block recovers without a reset.
-Mirror drain (DR-20)               A drift step in flight when a handshake starts: no bulk load
-                                   while a mirror write is pending (assertion), words and offsets
-                                   consistent afterwards.
-Switch then mismatch (DR-21)       Upset in engine A one cycle before ``dfi_init_start``: both set
-                                   points lose their valid bit.
-Mismatch mid frequency change      Safe state follows, the handshake completes, the target's
-                                   defaults are on the trim bus.
-Single-bit error in a window       A flip in an active word in the cycle its delta lands.
+Step timeout during CBT            The command port stalls in CA training: the set point stays
+                                   invalid, its channel loads defaults, recovery MRWs follow.
 phyupd withheld                    Timeout, retry, counter and interrupt.
 Centring statistic                 200 seeded channels, 95% within 2 taps of the true centre.
-Drift residual                     1 tap per 20,000 cycles, residual within 3 taps.
+Drift residual                     1 tap per 20,000 cycles, residual within 3 taps, at the default
+                                   build, NUM_CH = 4 and TAPS_PER_UI = 256 at 533 and 4266 MT/s.
+Switch after drift (DR-02)         Train set point 0, drift, switch to untrained set point 1 with
+                                   a step disabled: every word of set point 1 against the model.
+Gate overshoot (DR-04)             Gate drift with windows granted late: residual within 3 taps.
 ================================== ==============================================================

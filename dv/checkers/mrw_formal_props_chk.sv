@@ -80,6 +80,7 @@ module mrw_formal_props_chk
   // GRANTED CAUSES
   logic [NUM_CH-1:0] cause;
   logic [NUM_CH-1:0] delta_only;
+  logic [NUM_CH-1:0] dflt_cause;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -89,8 +90,8 @@ module mrw_formal_props_chk
           eng_drv_trim_wr.ch == CH_W'(ch);
       delta_granted  = eng_drv_delta.valid && dfi_drv_win_open[ch] && !safe_drv_freeze &&
           eng_drv_delta.ch == CH_W'(ch);
-      cause[ch]      = safe_drv_load_dflt || (dfi_drv_load_dflt && dfi_drv_load_ch_mask[ch]) ||
-          store_drv_bulk_valid || write_granted || delta_granted;
+      dflt_cause[ch] = safe_drv_load_dflt || (dfi_drv_load_dflt && dfi_drv_load_ch_mask[ch]);
+      cause[ch]      = dflt_cause[ch] || store_drv_bulk_valid || write_granted || delta_granted;
       delta_only[ch] = delta_granted && !(eng_drv_trim_wr.valid && dfi_drv_train_open) &&
           !dfi_drv_load_dflt && !dfi_drv_load_bulk && !store_drv_bulk_valid && !safe_drv_load_dflt;
     end
@@ -102,6 +103,10 @@ module mrw_formal_props_chk
   logic [NUM_CH-1:0] cause_d2_q;
   logic [NUM_CH-1:0] delta_only_d1_q;
   logic [NUM_CH-1:0] delta_only_d2_q;
+  logic [NUM_CH-1:0] dflt_cause_d1_q;
+  logic [NUM_CH-1:0] dflt_cause_d2_q;
+  logic              frozen_d1_q;
+  logic              frozen_d2_q;
   logic              armed_q;
   logic              bulk_bad_seen_q;
 
@@ -111,6 +116,10 @@ module mrw_formal_props_chk
       cause_d2_q      <= '0;
       delta_only_d1_q <= '0;
       delta_only_d2_q <= '0;
+      dflt_cause_d1_q <= '0;
+      dflt_cause_d2_q <= '0;
+      frozen_d1_q     <= 1'b0;
+      frozen_d2_q     <= 1'b0;
       armed_q         <= 1'b0;
       bulk_bad_seen_q <= 1'b0;
     end else begin
@@ -118,6 +127,10 @@ module mrw_formal_props_chk
       cause_d2_q      <= cause_d1_q;
       delta_only_d1_q <= delta_only;
       delta_only_d2_q <= delta_only_d1_q;
+      dflt_cause_d1_q <= dflt_cause;
+      dflt_cause_d2_q <= dflt_cause_d1_q;
+      frozen_d1_q     <= safe_drv_freeze;
+      frozen_d2_q     <= frozen_d1_q;
       armed_q         <= 1'b1;
       if (store_drv_bulk_valid && bulk_bad != '0) bulk_bad_seen_q <= 1'b1;
     end
@@ -153,6 +166,12 @@ module mrw_formal_props_chk
         armed_q && bus != bus_q |-> cause_d2_q[ch])
     else $error("trim bus of channel %0d changed outside a write, load or window", ch);
 
+    // WHILE FROZEN ONLY A DEFAULT LOAD CHANGES THE TRIMS
+    a_trim_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        armed_q && frozen_d2_q && bus != bus_q |-> dflt_cause_d2_q[ch])
+    else $error("trim bus of channel %0d changed while frozen, not by a default load", ch);
+
     // UNCORRECTABLE ACTIVE WORD IS REPORTED
     // The latest uncorrectable bulk word is tracked until anything may overwrite it.
     logic              bad_in;
@@ -162,7 +181,8 @@ module mrw_formal_props_chk
     logic [       2:0] age_q;
     logic [SLOT_W-1:0] bad_slot_q;
 
-    assign bad_in = store_drv_bulk_valid && bulk_bad[ch];
+    // Bulk words are dropped while the driver is frozen.
+    assign bad_in = store_drv_bulk_valid && bulk_bad[ch] && !safe_drv_freeze;
     assign other_write = eng_drv_trim_wr.valid || eng_drv_delta.valid || dfi_drv_load_dflt ||
         dfi_drv_load_bulk || safe_drv_load_dflt ||
         (store_drv_bulk_valid && !bulk_bad[ch] && store_drv_bulk_slot == bad_slot_q);
