@@ -1,15 +1,4 @@
 #!/usr/bin/env python3
-"""Draw the mutant lines and write dv/mutants/mutants.tsv.
-
-The candidate lines are the executable lines of the units in rtl/mrw.f. They are
-split into a control pool and a datapath pool, and each pool is drawn with shuf,
-whose random source is a byte stream made from a fixed text, so that the same RTL
-always gives the same draw. Each drawn line gets the first operator of
-dv/mutants/operators that applies to it.
-
-The first draw writes the table. Every later draw (--append) only adds rows, with
-a new draw number and lines that are not in the table yet.
-"""
 
 import argparse
 import hashlib
@@ -471,6 +460,8 @@ def read_test_lines(path):
     return lines
 
 
+# shuf reads its randomness from this file, made from a fixed text, so that the same
+# RTL always gives the same draw. A later draw uses its own draw number.
 def random_source(path, draw, pool):
     data = bytearray()
     counter = 0
