@@ -1,5 +1,5 @@
 // ---------------------------------------------------------------------
-// CORNER TEST HELPERS
+// CORNER TEST TASKS
 // ---------------------------------------------------------------------
 localparam longint CORNER_SAFE_BOUND = 64;  // cycles from a cause to defaults on the trim bus
 localparam longint CORNER_HS_BOUND = 60000;  // cycles from the fall of dfi_init_start to complete
