@@ -88,11 +88,11 @@ models use the default build with flop RAMs.
 Results
 -------
 
-The figures below were measured by ``make coverage BUILD=build/coverage/final``
-on the current tree, which built every model afresh and took 7 min 25 s.
-Of the 54 lines of the test list on these models, 43 passed and were merged.
-The other 11, all without ``vlt``, failed under Verilator and were left out
-(see Known issues).
+The figures below were measured by ``make coverage`` on the current tree,
+which built every model afresh and took 6 min 36 s on 8 cores. Of the 66 runs
+of the test list on these models, 50 passed under Verilator and were merged.
+The others, all on lines without ``vlt``, failed under Verilator and were left
+out (see Known issues).
 
 ==================== ======== ========== ===========================================================
 Unit                 Lines %  Branches % Not covered
@@ -103,13 +103,13 @@ Unit                 Lines %  Branches % Not covered
 ``mrw_secded_enc``   100.00   100.00
 ``mrw_secded_dec``   100.00   100.00
 ``mrw_ram_sp``       100.00   100.00
-``mrw_cfg_tables``    80.92    85.71     scrub write-back of table words, UE reports
+``mrw_cfg_tables``    80.19    93.10     scrub write-back of table words, UE reports
 ``mrw_apb_regs``      98.99    96.43     phyupd timeout counter
 ``mrw_trim_store``    97.59    96.97     UE report of an APB read, a mirror write pending on APB
-``mrw_trim_driver``   93.61    92.44     negative and carrying steps of ``delay_add``, trim bus
+``mrw_trim_driver``   97.72    94.96     negative and carrying steps of ``delay_add``, trim bus
                                          hold on an uncorrectable word
 ``mrw_recovery``      91.33    95.92     command timeouts, orphaned hold, UE Vref fallback
-``mrw_dfi_ctrl``      85.95    83.61     job abort in several states, step timeout, PHY update
+``mrw_dfi_ctrl``      85.95    85.25     job abort in several states, step timeout, PHY update
                                          requests
 ``mrw_safe_state``    89.86    92.86     default and MR-table causes reported by the register file
 ``mrw_pattern``      100.00    96.30     a response with more beats than expected
@@ -119,11 +119,11 @@ Unit                 Lines %  Branches % Not covered
 ``mrw_lockstep``     100.00   100.00
 ``mrw_train_engine`` no point no point   read by the model, produced no point
 ``mrw_top``          100.00   100.00
-**Total**             93.80    94.87     2072 of 2209 lines, 1478 of 1558 branches
+**Total**             94.32    95.47     2060 of 2184 lines, 1476 of 1546 branches
 ==================== ======== ========== ===========================================================
 
 Both cover properties of ``mrw_apb_chk`` were hit (``c_shadow_access``
-8662 times, ``c_error_response`` 14800 times). They are the only cover
+10838 times, ``c_error_response`` 14944 times). They are the only cover
 properties in the checkers so far, and the test plan lists no further cover
 points.
 

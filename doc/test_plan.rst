@@ -48,6 +48,18 @@ bad_default           Uncorrectable default and shadow words: clear and retrain
                       recover without a reset (DR-19).
 abort_recovery        Training-mode exits and default Vref MRWs before
                       ``dfi_init_complete`` after an abort (DR-16).
+dfi_start_hold        ``dfi_init_start`` held high long after complete drops and
+                      raised again during the job: complete never rises under it.
+recovery_timeout      Recovery commands stalled past ``STEP_LIMIT``: the command
+                      stays on offer, the handshake completes, timeout reported.
+gate_track_step       Gate tracking steps of one tap inside ctrlupd windows, with
+                      the gate offset word, across a UI boundary.
+shadow_to_bus         Distinct shadow values reach the right trim-bus outputs
+                      through a bulk load.
+shadow_sweep          Every shadow word after the init sweep, undefined slots
+                      included.
+phyupd_window         A phyupd window and a withheld acknowledge; an expected
+                      failure until oscillator tracking raises requests.
 ===================== ============================================================
 
 Eye search unit
@@ -85,7 +97,6 @@ Restore after absence (DR-18)      Train set point 0, run 400,000 cycles on set 
                                    return: residual within 3 taps from ``dfi_init_complete`` on.
 Step timeout during CBT            The command port stalls in CA training: the set point stays
                                    invalid, its channel loads defaults, recovery MRWs follow.
-phyupd withheld                    Timeout, retry, counter and interrupt.
 Centring statistic                 200 seeded channels, 95% within 2 taps of the true centre.
 Drift residual                     1 tap per 20,000 cycles, residual within 3 taps, at the default
                                    build, NUM_CH = 4 and TAPS_PER_UI = 256 at 533 and 4266 MT/s.

@@ -95,7 +95,7 @@ unless stated.
 | RTL line and branch coverage | 90% each | 94.32% of lines, 95.47% of branches (exclusions in `dv/coverage/exclusions`) | `make coverage` |
 | Invariants proved | four invariants | lockstep (bounded, depth 24), window (k-induction), decode (bounded, depth 10), drift step (unbounded), delta size (bounded, depth 7), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 25 of 30 killed, 2 proved equivalent, 2 waived, 1 open (M28) | `make mutants` |
-| Test suite | all pass | 103 runs pass, 2 listed as expected failures (`phyupd_window`) | `make test` |
+| Test suite | all pass | 101 of 103 runs pass; the other 2 are listed expected failures (`phyupd_window`) | `make test` |
 | Training time of one set point | at most 600,000 cycles | not measured: only the read gate step is built | |
 | Trained centres within 2 taps of the true centre | 95% of 200 channels | not measured: the per-bit steps are not built | |
 | Drift residual at 1 tap per 20,000 cycles | within 3 taps | not measured: oscillator tracking is not built | |
