@@ -43,9 +43,10 @@ class ListError(Exception):
     pass
 
 
-def parse_list(path):
+def parse_list(path, seen=None):
     tests = []
-    seen = set()
+    if seen is None:
+        seen = set()
     with open(path, encoding="utf-8") as handle:
         for line_no, raw in enumerate(handle, start=1):
             text = raw.strip()
@@ -53,6 +54,14 @@ def parse_list(path):
                 continue
             words = text.split()
             where = f"{path}:{line_no}"
+            # "include <list>" reads another list, named from the repository root
+            if words[0] == "include":
+                if len(words) != 2:
+                    raise ListError(f"{where}: expected 'include <list>'")
+                if not os.path.isfile(words[1]):
+                    raise ListError(f"{where}: included list {words[1]} does not exist")
+                tests.extend(parse_list(words[1], seen))
+                continue
             if len(words) < 3:
                 raise ListError(f"{where}: expected '<test-name> <tb-top> <seed> [flags]'")
             name, tb, seed_text = words[:3]
