@@ -120,6 +120,26 @@ Port                Dir Width  Description
 ``cmd_rsp_data``    in  BEAT_W beat data
 =================== === ====== ==========================================
 
+Owed responses
+~~~~~~~~~~~~~~
+
+The block counts, per channel, the responses it is owed: one for every
+command with response beats that was taken, minus one for every beat with
+``cmd_rsp_last``. When a training or restore job is stopped by a step
+limit, or the engines are stopped by safe-state entry, every response owed
+at that moment becomes stale. Stale responses are consumed and discarded,
+so no engine sees them. While a channel has a stale response, no command of
+that channel is offered. If the stale responses of a channel have not all
+arrived within ``STEP_LIMIT`` cycles of the stop, the rest are given up
+(the stale count is cleared) and ``TRAIN_STATUS.timeout`` is set with that
+channel. A beat of a channel that is owed nothing is dropped and sets
+``IRQ_STATUS.RSP_ERR``. A response is judged by its first beat, and its
+later beats follow that judgement.
+
+A FIFO_WR is never left unfinished on the port. If the engines are stopped
+after its first beat was taken, the block offers the second beat, with zero
+data and ``cmd_req_last`` set, before any other command.
+
 Beat layout. Bit ``dq * 8 + t`` of a beat is transfer ``t`` (0 to 7) of DQ
 ``dq`` of the channel, where ``dq = lane * 8 + bit``. In a two-beat burst,
 beat 0 holds transfers 0 to 7 and beat 1 transfers 8 to 15. An MRR returns
@@ -314,7 +334,8 @@ Name                 Offset Access Fields (reset value)
                                    [3] TRAINING, [10:8] ACTIVE_FSP,
                                    [11] DFI_COMPLETE
 ``IRQ_STATUS``       0x010  W1C    [0] FAULT, [1] TRAIN_DONE, [2] TRAIN_ERR,
-                                   [3] FREQ_ERR, [4] PHYUPD_TIMEOUT, [5] SBE
+                                   [3] FREQ_ERR, [4] PHYUPD_TIMEOUT, [5] SBE,
+                                   [6] RSP_ERR
 ``IRQ_ENABLE``       0x014  RW     same bits as IRQ_STATUS (0)
 ``COMMAND``          0x018  WO     [0] FAULT_CLEAR
 ``FAULT_INFO``       0x01C  RO     [2:0] cause, [6:4] set point, [9:8] channel,
@@ -327,6 +348,8 @@ Name                 Offset Access Fields (reset value)
                                    write clears all four
 ``PHYUPD_TIMEOUTS``  0x02C  RO/WC  [15:0] phyupd timeouts, saturating; any write
                                    clears it
+``SCRUB_CFG``        0x030  RW     [15:0] INTERVAL, cycles between scrub steps,
+                                   0 stops the scrubber (0x0100)
 ==================== ====== ====== ===============================================
 
 Fault causes: 1 lockstep mismatch, 2 shadow word, 3 active word, 4 default
@@ -354,11 +377,26 @@ Name               Offset Fields                                             Res
 ``OSC_K``          0x1C   [23:0] K                                           0x100000
 ================== ====== ================================================== ================
 
+Set point ``f`` has four more registers at ``0x140 + 0x10 * f``.
+
+================== ====== ================================================== ================
+Name               Offset Fields                                             Reset
+================== ====== ================================================== ================
+``SCAN_CFG``       0x0    [7:0] SCAN_POINTS, [17:16] PATTERN                 0x00000020
+``RD_VREF_CFG``    0x4    [6:0] START, [14:8] STEP, [19:16] POINTS           0x00060820
+``WR_VREF_CFG``    0x8    [6:0] START, [14:8] STEP, [19:16] POINTS           0x00060810
+``OSC_CFG``        0xC    [14:0] WINDOW                                      0x00000100
+================== ====== ================================================== ================
+
 ``STEP_EN`` bit ``n`` enables training step ``n`` (table in Training).
 ``PASSES`` is P, odd, 1 to 7. ``SETTLE`` is the number of cycles between the
 last trim write of a probe and its first command. ``MIN_RUN`` is F and
 ``COARSE_STEP`` is S, both in taps. ``GATE_START`` is a delay word, and
-``GATE_POINTS`` is the number of coarse gate points.
+``GATE_POINTS`` is the number of coarse gate points. ``SCAN_POINTS`` is N of
+the CA, WL and per-bit scans. ``PATTERN`` selects the FIFO data: 0 PRBS7,
+1 PRBS15, 2 aggressor-victim; 3 acts as 0. A Vref grid register gives the
+coarse grid of a 2D step. ``WINDOW`` is the oscillator plausibility window
+in counts either side of the baseline.
 
 Tables and windows
 ~~~~~~~~~~~~~~~~~~
@@ -407,7 +445,8 @@ Interrupts
 An ``IRQ_STATUS`` bit is set by its event: FAULT at safe-state entry,
 TRAIN_DONE when a training job ends, TRAIN_ERR when it ends with a step
 error or a timeout, FREQ_ERR on an out-of-range handshake, PHYUPD_TIMEOUT on
-a phyupd timeout, SBE on any corrected single-bit error. ``irq`` is high
+a phyupd timeout, SBE on any corrected single-bit error, RSP_ERR on a
+response beat that no command is owed (see Owed responses). ``irq`` is high
 while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 
 DFI handshake
@@ -494,8 +533,11 @@ during an open window ends it after the current one-cycle lane operation.
 Training
 --------
 
-Training runs the enabled steps for channel 0, then channel 1 and so on. All
-lanes of a channel are trained in parallel. The steps are:
+A training job runs the enabled steps for channel 0, then channel 1 and so
+on, and then the closing pass. All lanes and bits of a channel are trained
+in parallel. Every trim the job writes starts from the target's defaults
+(loaded before the job starts), so a step that is disabled leaves its kinds
+at their defaults.
 
 ==== ========== ===============================================
 Bit  Step       Trims
@@ -504,58 +546,216 @@ Bit  Step       Trims
 1    WL         write-leveling DQS delay
 2    GATE       read gate delay
 3    RD_DQ      read DQ delay per bit
-4    RD_2D      receiver Vref per lane
+4    RD_2D      receiver Vref per lane, then read DQ delay per bit
 5    WR_DQ      write DQ delay per bit
-6    WR_2D      write Vref
-7    OSC        oscillator baseline and closing pass
+6    WR_2D      write Vref, then write DQ delay per bit
+7    OSC        oscillator baseline, and the closing pass
 ==== ========== ===============================================
 
 Every step has the cycle limit ``STEP_LIMIT``, counted from the step's first
-cycle in a channel.
+cycle in a channel. A step that reaches it stops the job (see DFI handshake).
+A unit for which a search finds nothing gets its default, bit ``n`` of
+``TRAIN_STATUS`` is set for step ``n``, and the job goes on.
+
+Units and scan settings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit is what one search result belongs to. Unit ``u`` of a per-bit step is
+DQ ``u`` of the channel (lane ``u / 8``, bit ``u % 8``), with slot
+``32 * (u / 8) + offset + u % 8``.
+
+======== ======== ================= ====== ============== ===============
+Step     Units    Kind searched     R0     S              N
+======== ======== ================= ====== ============== ===============
+CA       1        CA_DLY            0      ``COARSE_STEP`` ``SCAN_POINTS``
+WL       L lanes  WL_DQS            0      ``COARSE_STEP`` ``SCAN_POINTS``
+GATE     L lanes  GATE              GATE_START one UI (T)  ``GATE_POINTS``
+RD_DQ    8L bits  RD_DQ             0      ``COARSE_STEP`` ``SCAN_POINTS``
+RD_2D    8L bits  RD_DQ             0      ``COARSE_STEP`` ``SCAN_POINTS``
+WR_DQ    8L bits  WR_DQ             0      ``COARSE_STEP`` ``SCAN_POINTS``
+WR_2D    8L bits  WR_DQ             0      ``COARSE_STEP`` ``SCAN_POINTS``
+======== ======== ================= ====== ============== ===============
+
+F is ``MIN_RUN`` and P is ``PASSES`` in every step. The gate search runs
+without rescans, and every other search runs with them, except the searches
+at the grid points of a 2D step.
 
 Probes
 ~~~~~~
 
 A probe writes the trims under test, waits ``SETTLE`` cycles after the last
-write, issues P commands back to back (each waits only for
-``cmd_req_ready``), and collects the P responses. A unit (a bit, or for the
-gate a lane) passes a command when every transfer of its data matches the
-expected data. It passes the probe when it passes more than ``P / 2`` of the
-commands. No trim of the step changes while a response of the probe is
-outstanding.
+write, issues P passes back to back (each command waits only for
+``cmd_req_ready``), and collects the P responses. A unit passes a pass when
+every transfer of its data matches the expected data (per step, below). It
+passes the probe when it passes more than ``P / 2`` of the passes. No trim
+of the step changes while a response of the probe is outstanding.
+
+Trim writes of a probe, in this order:
+
+* a probe in which every unit of the mask is at one position (every coarse
+  probe) is one channel-wide write of the kind, with the slot of that kind in
+  lane 0;
+* any other probe is one word write per unit of the mask, in ascending unit
+  order;
+* the CA step has one unit and always makes one word write of slot 21.
+
+A pass is one command, except in the write steps, where it is a FIFO_WR of
+two beats followed by a FIFO_RD.
 
 One-dimensional eye search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The search finds, for every unit, the centre of the window of positions at
-which it passes. Positions are linear tap counts. Let ``R0`` be the start
-position, ``S`` the coarse step, ``N`` the number of coarse points and ``F``
-the minimum run in taps.
+The search finds, for every unit, the window of positions at which it
+passes. Positions are linear tap counts. A search runs in passes. The first
+pass uses ``R0``, ``S``, ``N`` and ``F`` from the table above and every unit
+of the step.
 
-1. Coarse scan. Every unit is probed at ``c_k = R0 + k * S`` for
+1. Coarse scan. Every unit of the pass is probed at ``c_k = R0 + k * S`` for
    ``k = 0 .. N - 1``, all units at one position per probe.
 2. Runs. A run is a maximal set of consecutive ``k`` at which the unit
    passes. It qualifies when it has at least ``max(1, ceil(F / S))`` points.
    The unit's chosen run ``[k1, k2]`` is the qualifying run with the most
-   points, the lowest ``k1`` on a tie. A unit without a qualifying run is not
-   found (rescans come with the per-bit steps).
-3. Left fine scan. Each found unit is probed at the ``S + F - 1`` positions
-   ``c_k1 - S + 1`` to ``c_k1 + F - 1`` in ascending order, one probe per
-   position with every found unit at its own position. Its left edge is the
-   lowest scan position ``x`` such that ``x`` to ``x + F - 1`` all pass. If
-   there is none, the left edge is ``c_k1``.
-4. Right fine scan. Each found unit is probed at ``c_k2 - F + 1`` to
-   ``c_k2 + S - 1`` in ascending order. Its right edge is the highest scan
-   position ``x`` such that ``x - F + 1`` to ``x`` all pass. If there is none,
-   the right edge is ``c_k2``.
-5. Centre. ``floor((left + right) / 2)``, written back in split form.
+   points, the lowest ``k1`` on a tie. A unit with a qualifying run is found
+   in this pass.
+3. Left fine scan. Each unit found in this pass is probed at the
+   ``S + F - 1`` positions ``c_k1 - S + 1`` to ``c_k1 + F - 1`` in ascending
+   order, one probe per position with every such unit at its own position.
+   Its left edge is the lowest scan position ``x`` such that ``x`` to
+   ``x + F - 1`` all pass. If there is none, the left edge is ``c_k1``.
+4. Right fine scan. Each unit found in this pass is probed at
+   ``c_k2 - F + 1`` to ``c_k2 + S - 1`` in ascending order. Its right edge is
+   the highest scan position ``x`` such that ``x - F + 1`` to ``x`` all pass.
+   If there is none, the right edge is ``c_k2``.
+5. Rescan. In a search with rescans, when some unit of the step has not been
+   found in any pass and ``S`` is 2 or more, another pass runs over exactly
+   those units with ``S' = floor(S / 2)`` and ``N' = min(2N - 1, 255)`` from
+   the same ``R0``. Otherwise the search ends.
+6. Result. For a found unit, the centre is ``floor((left + right) / 2)`` and
+   the width is ``right - left + 1``. A unit that is not found has width 0.
+
+For even ``S`` the grid of a rescan is the grid of the pass before merged
+with its midpoints. Every point of it is probed again, so no earlier result
+is kept and a noisy point can come out differently the second time. A unit
+found in a pass keeps its edges from that pass and is not probed again.
 
 A scan position below 0 is not probed and counts as a fail. A fine-scan
 probe in which no unit has a position at or above 0 is skipped. The
 configuration must keep every other position at or below ``256 * T - 1``,
-and ``MIN_RUN``, ``GATE_POINTS`` and ``COARSE_STEP`` at 1 or more, with
-``COARSE_STEP`` at most ``T``; the search result is not specified for other
-values.
+and ``MIN_RUN``, ``SCAN_POINTS``, ``GATE_POINTS`` and ``COARSE_STEP`` at 1 or
+more, with ``COARSE_STEP`` at most ``T``; the result is not specified for
+other values.
+
+Two-dimensional search
+~~~~~~~~~~~~~~~~~~~~~~
+
+The 2D steps choose a Vref code for each group of units: in RD_2D a group is
+a lane (its receiver Vref, the lane's RD_VREF word), and in WR_2D the whole
+channel is one group (the DRAM's write Vref, the channel's WR_VREF word). A
+grid point is a Vref code for every group, and measuring it means setting
+the Vrefs and running a search without rescans over the units of the
+groups taking part. A group's score at a point is the smallest width among
+its units. A group keeps the first point with its highest score (a later
+point replaces it only with a strictly higher score). Codes are clamped to
+0 to 127.
+
+1. Coarse grid. Points ``V0 + j * VS`` for ``j = 0 .. VN - 1`` (``START``,
+   ``STEP`` and ``POINTS`` of the step's Vref grid register), every group at
+   the same code, every group taking part.
+2. Repeat. If a group has score 0 after the coarse grid, the coarse grid is
+   measured once more with the 1D step ``S' = max(1, floor(S / 2))`` and
+   ``N' = min(2N - 1, 255)``, with only the groups at score 0 taking part.
+   The fine grid then also uses ``S'`` and ``N'``.
+3. Fine grid. With ``q = max(1, floor(VS / 4))``, the points
+   ``b + i * q`` for ``i = -3, -2, -1, 1, 2, 3`` in that order, where ``b`` is
+   the group's best code, with every group whose score is above 0 taking
+   part, each at its own code.
+4. Choice. A group with a score above 0 takes its best code. A group at score
+   0 keeps its default code and sets the step's error bit.
+5. Final search. The chosen codes are set, and a search with rescans over
+   every unit of the step (with the step's own ``S`` and ``N``) gives the
+   delay words.
+
+Setting the Vrefs of a point:
+
+* RD_2D: if every group taking part is at one code, one channel-wide write
+  of RD_VREF, otherwise one word write of RD_VREF per lane taking part in
+  ascending lane order. The probe's own ``SETTLE`` covers the Vref.
+* WR_2D: an MRW with the WR_VREF entry's address and
+  ``{opcode[7], code}``, followed by ``SETTLE`` idle cycles.
+
+The final code of RD_2D is written with one word write per lane, lane 0
+first. The final code of WR_2D is written to the WR_VREF word with a word
+write of slot 23 and then sent by the same MRW and ``SETTLE`` wait.
+
+Steps
+~~~~~
+
+Every step first reads the current words of the kinds it writes, which
+are their defaults unless an earlier step of the job trained them. In every
+step the result of a found unit is written with one word write per unit in
+ascending unit order, and a unit that was not found gets the word read at
+the start of the step.
+
+CA. An MRW of the CBT_ENTER entry, then an MRW of the CA_VREF entry with
+the code of the active CA_VREF word, then the search over the CA delay with
+CBT_PAT commands, the result (the centre) written to slot 21, and an MRW of
+the CBT_EXIT entry. The command of pass ``i`` (0 to P-1) of a probe carries
+``cmd_req_mr_opcode = 0x5A`` for even ``i`` and ``0xA5`` for odd ``i``. The
+unit passes it when bits 7:0 of the response beat equal that opcode.
+
+WL. An MRW of the WL_ENTER entry, the search over the DQS delays with
+WL_PULSE commands, the results written, and an MRW of the WL_EXIT entry. A
+lane passes a WL_PULSE when all 64 bits of its lane in the response beat are
+1. The result of a lane is its left edge (the 0-to-1 transition of the
+feedback), not the centre.
+
+GATE. As described in Read gate step.
+
+RD_DQ. MRWs of the RDQCAL_LO, RDQCAL_HI and RDQCAL_INV entries, then the
+search over the read DQ delays with RDQ_CAL commands, and the centres
+written. The expected data is the calibration pattern of the gate step.
+
+RD_2D. The same MRWs, then the 2D search over receiver Vref and read DQ
+delay with RDQ_CAL commands.
+
+WR_DQ. The search over the write DQ delays with FIFO passes, and the centres
+written.
+
+WR_2D. The 2D search over write Vref and write DQ delay with FIFO passes.
+
+OSC. An OSC_START command, ``OSC_RUNTIME`` idle cycles, an MRR with the
+OSC_LSB entry's address and an MRR with the OSC_MSB entry's address. The
+count is ``{MSB[6:0], LSB[7:0]}`` (bits 7:0 of each response beat), and the
+OSC_BASE word is written with ``{1, count}``.
+
+Closing pass. When OSC is enabled, after the last channel, every channel in
+ascending order gets a fine gate re-centre (a left and right fine scan of
+the gate around its trained value, ``c_k1 = c_k2 =`` the gate word, with
+``S = T``) and an oscillator measurement whose correction (see Drift
+tracking) is applied as a training write and whose count becomes the new
+OSC_BASE.
+
+FIFO data
+~~~~~~~~~
+
+The data of a FIFO_WR comes from one generator per DQ, selected by
+``SCAN_CFG.PATTERN``. Every generator is seeded at the start of every probe,
+so every probe writes the same sequence. Pass ``k`` of a probe writes
+transfers ``16k`` to ``16k + 15`` of the sequence, beat 0 holding the first
+eight.
+
+=========== =========================================================================
+Pattern     Transfer bits of DQ ``d`` (``d`` = 0 to 8L-1 in the channel)
+=========== =========================================================================
+PRBS7       ``b = s[6] ^ s[5]``, then ``s = {s[5:0], b}``; seed ``7'h7F ^ (d << 2)``
+PRBS15      ``b = s[14] ^ s[13]``, then ``s = {s[13:0], b}``; seed ``15'h7FFF ^ (d << 4)``
+AGGRESSOR   every DQ of lane ``l`` carries the PRBS7 bits of DQ ``8l``, and in pass
+            ``k`` DQ bit ``k % 8`` of every lane carries their inverse
+=========== =========================================================================
+
+The seed is truncated to the generator's width. A FIFO_RD returns the 16
+transfers of the FIFO_WR before it on that channel, and a bit passes the
+pass when all 16 read transfers equal the written ones.
 
 Read gate step
 ~~~~~~~~~~~~~~

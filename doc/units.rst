@@ -23,7 +23,8 @@ Module               Holds
 ``mrw_lockstep``     engines A and B, delay lines, comparator
 ``mrw_train_engine`` one training engine
 ``mrw_train_seq``    micro-sequencer and its program ROM
-``mrw_eye_search``   pass counts, votes, coarse and fine search, centring
+``mrw_eye_search``   pass counts, votes, coarse and fine search, rescans, centring
+``mrw_vref_search``  Vref grid of the 2D steps, scores and choice
 ``mrw_pattern``      expected data and per-bit checker
 ``mrw_drift_track``  oscillator tracking and gate tracking
 ==================== ========================================================
@@ -99,7 +100,8 @@ Inside the engine
 ~~~~~~~~~~~~~~~~~
 
 ``mrw_eye_search #(NUM_UNITS, TAPS_PER_UI)`` searches for up to
-``NUM_UNITS = 8 * L`` units in parallel; the gate step uses units 0 to L-1.
+``NUM_UNITS = 8 * L`` units in parallel. The gate and WL steps use units 0
+to L-1 and the CA step unit 0.
 
 ========================= === ======================= ============================================
 Port                      Dir Type                    Meaning
@@ -112,41 +114,111 @@ Port                      Dir Type                    Meaning
 ``seq_eye_min_run``       in  [7:0]                   F in taps
 ``seq_eye_points``        in  [7:0]                   N
 ``seq_eye_passes``        in  [2:0]                   P
+``seq_eye_rescan``        in  logic                   run rescan passes (interface spec, step 5)
 ``eye_seq_probe_valid``   out logic                   a probe position is ready
 ``eye_seq_probe_uniform`` out logic                   every unit in the mask is at probe_pos[0]
 ``eye_seq_probe_mask``    out [NUM_UNITS-1:0]         units taking part in this probe
 ``eye_seq_probe_pos``     out delay_t [NUM_UNITS-1:0] position per unit
 ``seq_eye_probe_ack``     in  logic                   pulse, trims written, commands follow
-``seq_eye_pass_valid``    in  logic                   pulse, one command's result
-``seq_eye_pass``          in  [NUM_UNITS-1:0]         units that passed that command
+``seq_eye_pass_valid``    in  logic                   pulse, one pass's result
+``seq_eye_pass``          in  [NUM_UNITS-1:0]         units that passed that pass
 ``eye_seq_done``          out logic                   pulse, search finished
-``eye_seq_found``         out [NUM_UNITS-1:0]         unit has a centre, valid with done and after
-``eye_seq_center``        out delay_t [NUM_UNITS-1:0] centre, valid with done and after
+``eye_seq_found``         out [NUM_UNITS-1:0]         unit found in some pass, valid with done and after
+``eye_seq_center``        out delay_t [NUM_UNITS-1:0] centre, valid with done and after, 0 if not found
+``eye_seq_left``          out delay_t [NUM_UNITS-1:0] left edge, valid with done and after, 0 if not found
+``eye_seq_right``         out delay_t [NUM_UNITS-1:0] right edge, valid with done and after, 0 if not found
 ``eye_seq_signature``     out [15:0]
 ========================= === ======================= ============================================
 
 After ``seq_eye_probe_ack`` the eye search expects exactly P
 ``seq_eye_pass_valid`` pulses, votes, and then offers the next probe or
-finishes.
+finishes. The start of a search of a 2D grid point is given
+``seq_eye_rescan`` low.
 
-``mrw_pattern #(LANES_PER_CH)``:
+``mrw_vref_search #(NUM_UNITS, LANES_PER_CH, TAPS_PER_UI)`` runs the grid of
+a 2D step (interface spec, Two-dimensional search). It names grid points and
+scores them from the eye search's edges. The sequencer sets the Vrefs and
+runs the eye search of every point.
 
-======================== === ============ ==============================================
+========================= === ====================== ===========================================================
+Port                      Dir Type                   Meaning
+========================= === ====================== ===========================================================
+``seq_vref_clear``        in  logic                  synchronous clear (abort)
+``seq_vref_start``        in  logic                  pulse, starts a grid with the values below
+``seq_vref_grid``         in  vref_grid_t            coarse grid of the step
+``seq_vref_per_lane``     in  logic                  1: a group per lane (RD_2D); 0: one group (WR_2D)
+``seq_vref_dflt``         in  [L-1:0][6:0]           code per group read at the step start (group 0 only when 0)
+``vref_seq_point_valid``  out logic                  a grid point is ready, held until the ack
+``vref_seq_code``         out [L-1:0][6:0]           code per group of the point; after done, the chosen codes
+``vref_seq_group_mask``   out [L-1:0]                groups taking part in the point
+``vref_seq_uniform``      out logic                  every group taking part is at ``vref_seq_code[0]``
+``vref_seq_unit_en``      out [NUM_UNITS-1:0]        units of the point's search
+``vref_seq_halve``        out logic                  the point's search uses ``S'`` and ``N'``
+``seq_vref_point_ack``    in  logic                  pulse, Vrefs set and the point's search started
+``eye_seq_done``          in  logic                  the point's search ended; the unit reads the edges
+``eye_seq_found``         in  [NUM_UNITS-1:0]
+``eye_seq_left``          in  delay_t [NUM_UNITS-1:0]
+``eye_seq_right``         in  delay_t [NUM_UNITS-1:0]
+``vref_seq_done``         out logic                  pulse, the grid is finished and ``vref_seq_code`` is chosen
+``vref_seq_found``        out [L-1:0]                group has a score above 0, with done and after
+``vref_seq_signature``    out [15:0]
+========================= === ====================== ===========================================================
+
+The engine folds ``vref_seq_signature`` into the eye search's slice of
+``eng_ls_signature`` (XOR).
+
+``mrw_pattern #(LANES_PER_CH)`` checks responses and makes FIFO write data.
+
+======================== === ============ ===================================================
 Port                     Dir Type         Meaning
-======================== === ============ ==============================================
+======================== === ============ ===================================================
 ``seq_pat_clear``        in  logic        synchronous clear
 ``seq_pat_load``         in  logic        pulse, take the calibration pattern below
 ``seq_pat_lo``           in  [7:0]        pattern, transfers 0 to 7
 ``seq_pat_hi``           in  [7:0]        pattern, transfers 8 to 15
 ``seq_pat_inv``          in  [7:0]        invert mask for DQ bit 0 to 7
+``seq_pat_mode``         in  pat_mode_e   how responses are judged, below
+``seq_pat_pattern``      in  pattern_e    FIFO data generator
+``seq_pat_seed``         in  logic        pulse at a probe's start: seed the writer and checker
+``seq_pat_wr_next``      in  logic        pulse, a FIFO_WR beat was taken: next beat's data
+``pat_seq_wr_data``      out [BEAT_W-1:0] data of the next FIFO_WR beat, from a flop
 ``seq_pat_rsp_valid``    in  logic        response beat of the channel under training
 ``seq_pat_rsp_last``     in  logic
 ``seq_pat_rsp_data``     in  [BEAT_W-1:0]
 ``pat_seq_result_valid`` out logic        pulse, cycle after the last beat of a response
-``pat_seq_dq_pass``      out [8*L-1:0]    per-DQ pass of that response
-``pat_seq_lane_pass``    out [L-1:0]      AND of each lane's DQ passes
+``pat_seq_unit_pass``    out [8*L-1:0]    per-unit pass of that response, by mode
 ``pat_seq_signature``    out [15:0]
-======================== === ============ ==============================================
+======================== === ============ ===================================================
+
+============ ============================== ================================================
+Mode         Responses                      ``pat_seq_unit_pass``
+============ ============================== ================================================
+PM_CAL_DQ    RDQ_CAL, two beats             bit ``u``: DQ ``u`` matched all 16 transfers
+PM_CAL_LANE  GATE_PROBE, two beats          bit ``l``: every DQ of lane ``l`` matched
+PM_FIFO      FIFO_RD, two beats             bit ``u``: DQ ``u`` read back what was written
+PM_CBT       CBT_PAT, one beat              bit 0: bits 7:0 equal 0x5A (even pass) or 0xA5
+PM_WL        WL_PULSE, one beat             bit ``l``: all 64 bits of lane ``l`` are 1
+============ ============================== ================================================
+
+Bits of ``pat_seq_unit_pass`` beyond the mode's units are 0. The pass
+counts of PM_CBT and PM_FIFO restart at ``seq_pat_seed``.
+
+``mrw_drift_track #(NUM_CH, LANES_PER_CH)`` asks the sequencer for
+oscillator measurements while tracking. The sequencer takes a request only
+while no job runs, reads the channel's OSC_BASE and WR_OFS words, and
+issues OSC_START and the two MRRs only while ``dfi_eng_win_grant`` of that
+channel is high.
+
+========================= === ================= ================================================
+Port                      Dir Type              Meaning
+========================= === ================= ================================================
+``drift_seq_osc_req``     out logic             measurement wanted, held until done
+``drift_seq_osc_ch``      out [1:0]             its channel, stable while requested
+``seq_drift_osc_done``    in  logic             pulse, the values below are valid
+``seq_drift_osc_count``   in  [14:0]            count, ``{MSB[6:0], LSB[7:0]}``
+``seq_drift_osc_base``    in  trim_data_t       the channel's OSC_BASE word
+``seq_drift_osc_ofs``     in  trim_data_t [L-1:0] the lanes' WR_OFS words
+========================= === ================= ================================================
 
 Around the engines
 ------------------

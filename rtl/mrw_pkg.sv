@@ -195,6 +195,28 @@ package mrw_pkg;
     STEP_OSC      = 3'd7
   } step_e;
 
+  typedef enum logic [1:0] {
+    PAT_PRBS7     = 2'd0,
+    PAT_PRBS15    = 2'd1,
+    PAT_AGGRESSOR = 2'd2   // lane-wide PRBS7 with one inverted victim DQ per pass
+  } pattern_e;
+
+  // How the pattern unit judges a response
+  typedef enum logic [2:0] {
+    PM_CAL_DQ   = 3'd0,   // RDQ_CAL, per DQ
+    PM_CAL_LANE = 3'd1,   // GATE_PROBE, per lane
+    PM_FIFO     = 3'd2,   // FIFO_RD against the written data, per DQ
+    PM_CBT      = 3'd3,   // CBT_PAT feedback, unit 0
+    PM_WL       = 3'd4    // WL_PULSE feedback, per lane
+  } pat_mode_e;
+
+  // Coarse Vref grid of a 2D step: START + j * STEP for j = 0 .. POINTS - 1
+  typedef struct packed {
+    logic [6:0]           start;
+    logic [6:0]           step;
+    logic [3:0]           points;
+  } vref_grid_t;
+
   typedef struct packed {
     logic                 track_en;      // CTRL.TRACK_EN
     logic                 gate_track_en; // CTRL.GATE_TRACK_EN
@@ -211,6 +233,11 @@ package mrw_pkg;
     logic [15:0]          track_interval;
     logic [15:0]          osc_runtime;
     logic [23:0]          osc_k;
+    logic [7:0]           scan_points;   // coarse points of the CA, WL and per-bit scans
+    pattern_e             pattern;       // FIFO write data
+    vref_grid_t           rd_vref;       // receiver Vref grid of the read 2D step
+    vref_grid_t           wr_vref;       // DRAM write Vref grid of the write 2D step
+    logic [14:0]          osc_window;    // plausibility window, counts either side of the baseline
   } fsp_cfg_t;
 
   // ---------------------------------------------------------------------
@@ -283,6 +310,16 @@ package mrw_pkg;
   localparam logic [15:0] FSP_UPD_CFG     = 16'h0014;
   localparam logic [15:0] FSP_TRACK_CFG   = 16'h0018;
   localparam logic [15:0] FSP_OSC_K       = 16'h001C;
+
+  // Second per-set-point block
+  localparam logic [15:0] REG_FSP2_BASE   = 16'h0140;   // + 0x10 per set point
+  localparam logic [15:0] FSP2_STRIDE     = 16'h0010;
+  localparam logic [15:0] FSP2_SCAN_CFG   = 16'h0000;
+  localparam logic [15:0] FSP2_RD_VREF    = 16'h0004;
+  localparam logic [15:0] FSP2_WR_VREF    = 16'h0008;
+  localparam logic [15:0] FSP2_OSC_CFG    = 16'h000C;
+
+  localparam logic [15:0] REG_SCRUB_CFG   = 16'h0030;
 
   localparam logic [15:0] REG_MRT_BASE    = 16'h0200;   // 32 entries
   localparam logic [15:0] REG_DFLT_BASE   = 16'h0300;   // + 0x40 per set point, 16 kinds

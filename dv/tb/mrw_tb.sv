@@ -1091,6 +1091,9 @@ module mrw_tb
   `include "mrw_tb_fault.svh"
   `include "mrw_tb_corner.svh"
   `include "mrw_tb_extra.svh"
+  `include "mrw_tb_train.svh"
+  `include "mrw_tb_review.svh"
+  `include "mrw_tb_drift.svh"
 
   // ---------------------------------------------------------------------
   // TEST CONTROL
@@ -1190,10 +1193,18 @@ module mrw_tb
         bit ran_fault;
         bit ran_corner;
         bit ran_extra;
+        bit ran_train;
+        bit ran_review;
+        bit ran_drift;
         fault_tests(test_name, ran_fault);
         if (!ran_fault) corner_tests(test_name, ran_corner);
         if (!ran_fault && !ran_corner) extra_tests(test_name, ran_extra);
-        if (!ran_fault && !ran_corner && !ran_extra) fail($sformatf("unknown test %s", test_name));
+        if (!ran_fault && !ran_corner && !ran_extra) train_tests(test_name, ran_train);
+        if (!ran_fault && !ran_corner && !ran_extra && !ran_train) review_tests(test_name, ran_review);
+        if (!ran_fault && !ran_corner && !ran_extra && !ran_train && !ran_review)
+          drift_tests(test_name, ran_drift);
+        if (!ran_fault && !ran_corner && !ran_extra && !ran_train && !ran_review && !ran_drift)
+          fail($sformatf("unknown test %s", test_name));
       end
     endcase
     repeat (10) @(posedge clk);

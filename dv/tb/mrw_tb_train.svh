@@ -1,0 +1,7 @@
+  // TRAIN TESTS
+  task automatic train_tests(input string name, output bit ran);
+    ran = 1'b1;
+    case (name)
+      default: ran = 1'b0;
+    endcase
+  endtask
