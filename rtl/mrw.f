@@ -13,6 +13,7 @@ rtl/mrw_dfi_ctrl.sv
 rtl/mrw_safe_state.sv
 rtl/mrw_pattern.sv
 rtl/mrw_eye_search.sv
+rtl/mrw_vref_search.sv
 rtl/mrw_train_seq.sv
 rtl/mrw_drift_track.sv
 rtl/mrw_train_engine.sv

@@ -15,6 +15,9 @@ module mrw_eye_search
     input  logic   [          7:0] seq_eye_min_run,
     input  logic   [          7:0] seq_eye_points,
     input  logic   [          2:0] seq_eye_passes,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                   seq_eye_rescan,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                   eye_seq_probe_valid,
     output logic                   eye_seq_probe_uniform,
     output logic   [NUM_UNITS-1:0] eye_seq_probe_mask,
@@ -25,6 +28,8 @@ module mrw_eye_search
     output logic                   eye_seq_done,
     output logic   [NUM_UNITS-1:0] eye_seq_found,
     output delay_t [NUM_UNITS-1:0] eye_seq_center,
+    output delay_t [NUM_UNITS-1:0] eye_seq_left,
+    output delay_t [NUM_UNITS-1:0] eye_seq_right,
     output logic   [         15:0] eye_seq_signature
 );
 
@@ -712,6 +717,13 @@ module mrw_eye_search
   assign eye_seq_done          = phase_q == PH_DONE;
   assign eye_seq_found         = found_q;
   assign eye_seq_center        = center_q;
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      eye_seq_left[u]  = found_q[u] ? best_lo_q[u] : '0;
+      eye_seq_right[u] = found_q[u] ? best_hi_q[u] : '0;
+    end
+  end
 
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) begin
