@@ -72,6 +72,12 @@ module mrw_tb_dram
   int                  gate_outstanding[NUM_CH];
   logic   [  L*16-1:0] gate_snapshot   [NUM_CH];
 
+  // Response hold: nothing leaves before hold_until; hold_arm_left counts the
+  // response-bearing commands still to be accepted before a hold of hold_arm_cycles starts
+  longint              hold_until;
+  int                  hold_arm_left;
+  longint              hold_arm_cycles;
+
   // Request hold check
   logic                held_valid;
   logic   [       1:0] held_ch;
@@ -127,6 +133,26 @@ module mrw_tb_dram
     word = trim_gate[(ch*L+lane)*16+:16];
     bad_tap = (int'(word[7:0]) >= T);
     return int'(word[15:8]) * T + int'(word[7:0]);
+  endfunction
+
+  // Hold every queued and every later response for the next cycles, then release them
+  // in order. The gate-trim check drops the held responses, because a step limit or an
+  // abort may reload the trims while they wait.
+  function automatic void hold_responses(longint cycles);
+    hold_until = cycle + cycles;
+    foreach (rsp_queue[i]) begin
+      if (rsp_queue[i].gate) gate_outstanding[int'(rsp_queue[i].ch)]--;
+      rsp_queue[i].gate = 0;
+      if (rsp_queue[i].due < hold_until) rsp_queue[i].due = hold_until;
+    end
+    if (tail_cycle < hold_until) tail_cycle = hold_until;
+    $display("dram: responses held until cycle %0d", hold_until);
+  endfunction
+
+  // Start such a hold once the given number of commands with a response has been taken
+  function automatic void hold_after_commands(int commands, longint cycles);
+    hold_arm_left   = commands;
+    hold_arm_cycles = cycles;
   endfunction
 
   function automatic int edge_jitter();
@@ -190,11 +216,20 @@ module mrw_tb_dram
       if (gate_outstanding[c] == 0) gate_snapshot[c] = trim_gate[c*L*16+:L*16];
       gate_outstanding[c]++;
     end
+    if (hold_until > cycle && rsp.gate) begin
+      gate_outstanding[c]--;
+      rsp.gate = 0;
+    end
     rsp.due = cycle + 64'($urandom_range(32, 16));
+    if (rsp.due < hold_until) rsp.due = hold_until;
     if (rsp.due <= tail_cycle) rsp.due = tail_cycle + 1;
     tail_cycle = rsp.due + longint'(beats) - 1;
     rsp_queue.push_back(rsp);
-    return rsp.gate;
+    if (hold_arm_left > 0) begin
+      hold_arm_left--;
+      if (hold_arm_left == 0) hold_responses(hold_arm_cycles);
+    end
+    return op == CMD_GATE_PROBE && int'(ch) < NUM_CH;
   endfunction
 
   // REQUEST SIDE
@@ -315,6 +350,9 @@ module mrw_tb_dram
     cycle                = 0;
     stall_left           = 0;
     tail_cycle           = 0;
+    hold_until           = 0;
+    hold_arm_left        = 0;
+    hold_arm_cycles      = 0;
     cmd_req_ready        = 1'b0;
     ready_next           = 1'b0;
     rsp_valid_next       = 1'b0;
