@@ -8,19 +8,30 @@ module mrw_drift_track
     input logic clk,
     input logic rst_n,
 
-    input logic safe_eng_abort,
-    input logic dfi_eng_hs_busy,
-    input logic [NUM_CH-1:0] dfi_eng_win_grant,
+    input logic                           safe_eng_abort,
+    input logic                           dfi_eng_hs_busy,
+    input logic     [         NUM_CH-1:0] dfi_eng_win_grant,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only GATE_TRACK_EN is used until oscillator tracking is built
-    input fsp_cfg_t regs_eng_cfg,
+    input fsp_cfg_t                       regs_eng_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [NUM_CH*LANES_PER_CH-1:0] phy_gate_early,
-    input logic [NUM_CH*LANES_PER_CH-1:0] phy_gate_late,
+    input logic     [NUM_CH*LANES_PER_CH-1:0] phy_gate_early,
+    input logic     [NUM_CH*LANES_PER_CH-1:0] phy_gate_late,
+
+    // OSCILLATOR MEASUREMENT BY THE SEQUENCER
+    output logic                                drift_seq_osc_req,
+    output logic       [CH_W-1:0]               drift_seq_osc_ch,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                seq_drift_osc_done,
+    input  logic       [OSC_COUNT_W-1:0]        seq_drift_osc_count,
+    input  trim_data_t                          seq_drift_osc_base,
+    input  trim_data_t [LANES_PER_CH-1:0]       seq_drift_osc_ofs,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output trim_delta_t              eng_drv_delta,
     output logic        [NUM_CH-1:0] eng_dfi_step_pending,
     output logic        [NUM_CH-1:0] eng_dfi_phyupd_req,
+    output logic                     drift_eng_osc_reject,
     output logic        [      15:0] drift_eng_signature
 );
 
@@ -132,6 +143,9 @@ module mrw_drift_track
   end
 
   assign eng_dfi_phyupd_req = '0;
+  assign drift_seq_osc_req = 1'b0;
+  assign drift_seq_osc_ch = '0;
+  assign drift_eng_osc_reject = 1'b0;
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;

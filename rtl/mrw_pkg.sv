@@ -328,4 +328,13 @@ package mrw_pkg;
 
   localparam logic [31:0] ID_VALUE        = 32'h4D52_5701;
 
+  // ---------------------------------------------------------------------
+  // DRIFT TRACKING
+  // ---------------------------------------------------------------------
+  localparam int unsigned OSC_COUNT_W     = 15;  // oscillator count, {MSB[6:0], LSB[7:0]}
+  localparam int unsigned OSC_K_W         = 24;
+  localparam int unsigned OSC_FRAC_W      = 8;   // fraction bits of a delay estimate
+  localparam int unsigned OSC_EST_W       = OSC_K_W + OSC_FRAC_W;
+  localparam int unsigned DRIFT_STEP_MAX  = 4;   // taps per lane and window
+
 endpackage
