@@ -280,6 +280,13 @@ Stores
   bus and the engines see it, and software reads it through the active
   window. A single-bit error in an active word is corrected in place in the
   cycle it is seen, and never changes the trim bus.
+* An active word is poisoned from the first cycle its decode is
+  uncorrectable until a load writes it (the safe-state default load, or the
+  default or bulk load of a handshake). A poisoned word keeps its codeword:
+  no training write, delta or correction writes it, even if a later upset
+  makes it decode as correctable. Its trim-bus output holds the value it had
+  before the word was first uncorrectable. A delta is dropped, and no word
+  of its lane moves, when any word it would write is poisoned.
 * The default table holds one word per kind and set point. Software may
   write it until ``CTRL.LOCK`` is set. If a default word is uncorrectable
   when it is loaded, the kind's reset value is loaded instead and the block
@@ -287,7 +294,46 @@ Stores
 * The MR table holds 32 entries ``{addr[7:0], opcode[7:0]}``.
 
 Any uncorrectable word that is read, in any store, enters the safe state.
-Single-bit errors are corrected and counted in ``SBE_COUNT``.
+
+Single-bit errors are corrected and counted in ``SBE_COUNT``. Each field adds,
+for every cycle, the number of words of its store corrected in that cycle, and
+saturates at 255. A word is corrected when a decoder reads it with a
+single-bit error:
+
+* active bank: every active word, in every cycle;
+* shadow banks: every word read by a bulk load, an APB read or the scrubber,
+  one per bank;
+* default table: the row of the active set point in every cycle, and an APB
+  read or a scrub step outside that row;
+* MR table: an engine read, an APB read and a scrub step, one entry counted
+  once when two of them read it in the same cycle.
+
+A correction reaches ``SBE_COUNT`` and ``IRQ_STATUS.SBE`` within four cycles.
+
+Scrubbing
+~~~~~~~~~
+
+While ``SCRUB_CFG.INTERVAL`` (N) is not zero, the scrubber walks every shadow
+word, undefined slots included, at one word of every bank per step. Steps
+start ``max(N, 3)`` cycles apart. A step that falls due while a higher client
+holds a bank (see Ordering) waits for it, and the next interval counts from
+the step's start. The walk goes from set point 0, slot 0, to set point
+``NUM_FSP - 1``, slot ``32 * L - 1``, and then wraps. A step reads the same
+address in every bank, and in the next cycle writes the corrected codeword
+back to every bank whose word had a single-bit error. Read and write-back
+are one atomic pair (see Ordering). An uncorrectable word is reported to the
+safe state like any failing shadow read, and repaired as in Safe state.
+Writing N = 0 stops the walk after the step in progress, and the position is
+kept for the next start.
+
+The MR table and the default table are scrubbed on the same interval, one
+entry per step, over MR entries 0 to 31 and then the default words of set
+point 0 to ``NUM_FSP - 1``, kind 0 to 10. A step that falls in a cycle with an
+APB access to either table or an engine MR read waits one cycle. A
+single-bit error is written back corrected in the cycle of the step. An
+uncorrectable MR entry is reported (cause 5) and kept. An uncorrectable
+default word is reported (cause 4) and rewritten with the encoded reset value
+of its kind.
 
 Register map
 ------------
@@ -335,7 +381,7 @@ Name                 Offset Access Fields (reset value)
                                    [11] DFI_COMPLETE
 ``IRQ_STATUS``       0x010  W1C    [0] FAULT, [1] TRAIN_DONE, [2] TRAIN_ERR,
                                    [3] FREQ_ERR, [4] PHYUPD_TIMEOUT, [5] SBE,
-                                   [6] RSP_ERR
+                                   [6] RSP_ERR, [7] DELTA_SAT
 ``IRQ_ENABLE``       0x014  RW     same bits as IRQ_STATUS (0)
 ``COMMAND``          0x018  WO     [0] FAULT_CLEAR
 ``FAULT_INFO``       0x01C  RO     [2:0] cause, [6:4] set point, [9:8] channel,
@@ -446,8 +492,9 @@ An ``IRQ_STATUS`` bit is set by its event: FAULT at safe-state entry,
 TRAIN_DONE when a training job ends, TRAIN_ERR when it ends with a step
 error or a timeout, FREQ_ERR on an out-of-range handshake, PHYUPD_TIMEOUT on
 a phyupd timeout, SBE on any corrected single-bit error, RSP_ERR on a
-response beat that no command is owed (see Owed responses). ``irq`` is high
-while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
+response beat that no command is owed (see Owed responses), DELTA_SAT when a
+delta saturates a word (see Update windows). ``irq`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 
 DFI handshake
 -------------
@@ -529,6 +576,26 @@ raised only by drift tracking. If ``dfi_phyupd_ack`` has not come within
 ``TPHYUPD_RESP`` cycles, the request is dropped, ``PHYUPD_TIMEOUTS``
 increments and ``IRQ_STATUS.PHYUPD_TIMEOUT`` is set. A ``dfi_init_start``
 during an open window ends it after the current one-cycle lane operation.
+
+Deltas
+~~~~~~
+
+A delta moves one lane of one channel by a signed step ``s`` of -4 to +4
+taps, in one cycle. A write DQ delta adds ``s`` to the eight WR_DQ words of
+the lane and to its WR_OFS word. A gate delta adds ``s`` to the lane's GATE
+word and to its GATE_OFS word. The trim bus shows the new delays two cycles
+after the delta, and the offset words can be read from the same cycle as the
+words they track.
+
+A delay word is moved as a linear position ``p = ui * T + tap``. A result
+below 0 gives ``{0, 0}``, and a result above ``256 * T - 1`` gives
+``{255, T - 1}``. An offset word is a signed 16-bit count and saturates at
+``0x7FFF`` and ``0x8000``. A delta whose exact result for any word it
+writes falls outside that word's range sets ``IRQ_STATUS.DELTA_SAT``, which
+stays set until software clears it. A dropped delta (see Stores) sets
+nothing. The
+result for a delay word whose tap field is ``T`` or more (only software can
+write one) is not specified.
 
 Training
 --------
@@ -827,9 +894,22 @@ W1C and a hardware set of one bit, same cycle The bit ends set.
 Hardware clear and set of SP_VALID, same      The clear wins.
 cycle
 Shadow bank clients, same cycle               Served highest first: init sweep, word repair, bulk
-                                              load, mirror write, APB. A bank serves one client a
-                                              cycle. An APB access waits at most one bulk load plus
-                                              the mirror writes and repairs pending when it arrived.
+                                              load, mirror write, scrub, APB. A bank serves one
+                                              client a cycle. An APB access waits at most one bulk
+                                              load, one scrub step, and the mirror writes and
+                                              repairs pending when it arrived.
+Scrub write-back cycle and any other shadow   The scrub keeps every bank in the cycle after its
+client                                        read, and every other client waits that cycle. A
+                                              scrub step starts only in a cycle in which no repair
+                                              can arrive in the next one.
+Mirror or APB write and the scrub of the same The write is served before the scrub's read or after
+word                                          its write-back, never between, and its value is kept.
+                                              A write before the read is itself scrubbed.
+APB table write or engine MR read and the     The table scrub step waits one cycle, and the write's
+table scrub                                   value is kept.
+Delta and a poisoned word of its lane         The delta is dropped for the whole lane.
+Training write or correction and a poisoned   The word is not written.
+word
 Shadow write by APB and a bulk load of the    Refused with PSLVERR while the handshake of that set
 same set point                                point runs; otherwise the order is free.
 Mirror writes and a bulk load or set-point    Every pending mirror write is drained first.
@@ -839,6 +919,8 @@ change
 FAULT_CLEAR and a new fault, same cycle       The fault stays latched with the new cause.
 Training write and a single-bit correction    The training write wins. A correction never changes
 of one active word, same cycle                a decoded value.
+Job end and a drain time-out, same cycle      ``TRAIN_STATUS`` takes the job's fields, and then the
+                                              drain time-out sets ``timeout`` and its channel.
 Default load and any other active-bank write  The default load wins.
 ``dfi_init_start`` during the init sweep      Acted on when the sweep ends.
 MR table or config write during a job         Order free: the job sees the old or the new value.
