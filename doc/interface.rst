@@ -569,13 +569,32 @@ Active trims change only:
 * by a drift or gate step, inside an open window of that channel;
 * by the default load at safe-state entry, at any time.
 
-``dfi_ctrlupd_ack`` is raised only while that channel has a step pending and
-no handshake is in progress, and is dropped after the step has been applied
-or after ``TCTRLUPD_MAX`` cycles, whichever is first. ``dfi_phyupd_req`` is
-raised only by drift tracking. If ``dfi_phyupd_ack`` has not come within
-``TPHYUPD_RESP`` cycles, the request is dropped, ``PHYUPD_TIMEOUTS``
-increments and ``IRQ_STATUS.PHYUPD_TIMEOUT`` is set. A ``dfi_init_start``
-during an open window ends it after the current one-cycle lane operation.
+A window may be requested or acknowledged on a channel only while the
+handshake is idle (``dfi_init_complete`` high and ``STATUS.HS_BUSY`` low),
+``dfi_init_start`` is low, the fault is not latched and ``SP_VALID`` of the
+active set point is set. A window that is open in the cycle
+``dfi_init_start`` is first seen high stays open in that cycle and closes
+from the next one, so the lane operation of that cycle completes and the
+rest is dropped (see Drift tracking).
+
+``dfi_phyupd_req`` is raised only by oscillator tracking. Once raised it
+stays high until the tracker ends its request, until the window is no
+longer allowed, or until it has been high without ``dfi_phyupd_ack`` for
+``max(TPHYUPD_RESP, 1)`` cycles. A cycle with ``dfi_phyupd_ack`` high
+restarts that count. On the time-out the request is withdrawn,
+``PHYUPD_TIMEOUTS`` increments by one and ``IRQ_STATUS.PHYUPD_TIMEOUT`` is
+set. Time-outs of several channels in one cycle are counted one per cycle,
+so each adds one. The request of that channel is raised again only for its
+next measurement. A request withdrawn at a handshake or a fault sets
+nothing.
+
+``dfi_ctrlupd_ack`` is raised only while that channel has a step pending,
+and is dropped after the step has been applied, when ``dfi_ctrlupd_req``
+falls, or after ``max(TCTRLUPD_MAX, 1)`` cycles, whichever is first. One
+request is acknowledged at most once. A controller that drops
+``dfi_phyupd_ack`` or ``dfi_ctrlupd_req`` while the window is open ends the
+window at once. No lane operation happens in a cycle in which the window is
+closed, so the operations already applied stay and the rest stays pending.
 
 Deltas
 ~~~~~~
@@ -596,6 +615,141 @@ stays set until software clears it. A dropped delta (see Stores) sets
 nothing. The
 result for a delay word whose tap field is ``T`` or more (only software can
 write one) is not specified.
+
+Drift tracking
+--------------
+
+Two loops keep the trims of the active set point centred between
+handshakes. Oscillator tracking reads the DRAM's DQS oscillator and moves the
+write DQ delays of every lane by the change of the write DQS-to-DQ delay
+since the baseline. Gate tracking moves each lane's read gate by one tap
+when the PHY's gate monitor keeps reporting the burst early or late. Both
+change trims only by lane operations (see Deltas) inside an open window of
+the channel.
+
+Oscillator tracking runs while ``CTRL.TRACK_EN`` is 1, no handshake is in
+progress (``STATUS.HS_BUSY`` low) and the fault is not latched. Gate
+tracking runs under the same conditions with ``CTRL.GATE_TRACK_EN`` in place
+of ``TRACK_EN``. While a loop is not running it holds no request, no
+pending step and no vote, and a measurement in progress is cancelled. A
+handshake is in progress from the cycle after ``dfi_init_start`` is seen,
+so ``dfi_init_start`` clears votes, pending steps and requests, and the
+request it withdraws sets no time-out flag. Safe-state entry does the same.
+
+Interval
+~~~~~~~~
+
+An interval timer counts the cycles in which oscillator tracking runs.
+Every channel becomes due for a measurement in the first cycle of a run and
+again every ``max(INTERVAL, 1)`` cycles after it (``TRACK_CFG.INTERVAL``).
+A run starts when the handshake ends, so the first cycle of a run is the
+cycle in which ``dfi_init_complete`` rises (or the first cycle after
+``TRACK_EN`` is written to 1 with no handshake in progress). A channel that
+becomes due while it is already due stays due once.
+
+Measurement
+~~~~~~~~~~~
+
+Channels are measured one at a time, and the lowest due channel goes first.
+The measurement of channel ``c`` starts in a cycle with no other
+measurement in progress:
+
+1. ``c`` stops being due, and ``dfi_phyupd_req[c]`` rises two cycles later
+   (if a window is allowed, see Update windows).
+2. In the cycle after the window of ``c`` is first seen open, every pending
+   write step of ``c`` is dropped and the oscillator read begins. It reads
+   the channel's OSC_BASE word and the lanes' WR_OFS words, and issues
+   OSC_START, waits ``OSC_RUNTIME`` cycles (``TRACK_CFG.OSC_RUNTIME``), and
+   issues an MRR of the OSC_LSB entry and an MRR of the OSC_MSB entry, as in
+   the OSC training step. Each command is first offered in a cycle in which
+   the window of ``c`` is open, and then stays on offer until it is taken.
+3. The count is checked and converted (below), and the steps are applied
+   while the window is open.
+4. The measurement ends when ``c`` has no pending write step left after
+   the steps are applied, or when the count is rejected.
+   ``dfi_phyupd_req[c]`` is low from the third cycle after the last write
+   step of the measurement, and from the second cycle after a rejected
+   count is returned. A measurement that computes no step drops the request
+   within 48 cycles of the last response beat of the second MRR.
+
+A measurement also ends, without flag, when the window of ``c`` has been
+closed for ``max(TPHYUPD_RESP, 1) + 2`` consecutive cycles. By then the
+request has timed out (see Update windows). A read not yet finished is
+cancelled: a command already on offer stays on offer until it is taken, no
+further command follows, and the responses it is owed are consumed and
+dropped. Write steps already computed stay pending. The channel is measured
+again when it is next due, so a controller that withholds
+``dfi_phyupd_ack`` sees one request per interval.
+
+Check and conversion
+~~~~~~~~~~~~~~~~~~~~
+
+The count is ``n = {MSB[6:0], LSB[7:0]}`` (bits 7:0 of each MRR response).
+The OSC_BASE word holds the baseline count ``b = OSC_BASE[14:0]`` and its
+valid flag ``OSC_BASE[15]``. The count is rejected when any of these holds:
+
+* ``OSC_BASE[15]`` is 0;
+* ``n = 0`` or ``b = 0``;
+* ``|n - b|`` is greater than ``OSC_CFG.WINDOW``.
+
+A rejected count gives no step on any lane of the channel and sets
+``IRQ_STATUS.OSC_REJECT``.
+
+Otherwise the write DQS-to-DQ delay is estimated at both counts. With
+``K = OSC_K.K`` (24 bits), the estimate of a count ``x`` is the unsigned
+32-bit quotient
+
+.. code-block:: text
+
+   E(x) = floor(K * 256 / x)
+
+that is a delay in taps with 8 fraction bits. It is computed by a restoring
+divider, one quotient bit per cycle. The desired offset of the channel is
+
+.. code-block:: text
+
+   desired = floor((E(n) - E(b) + 128) / 256)
+
+which is ``E(n) - E(b)`` in whole taps with halves rounded up (towards
+positive). The difference and the result are signed and never overflow.
+
+Each lane ``l`` of the channel reads its applied offset ``a[l]``, the WR_OFS
+word taken as a signed 16-bit number, and gets the step
+
+.. code-block:: text
+
+   step[l] = min(4, max(-4, desired - a[l]))
+
+A lane with ``step[l]`` not 0 has a pending write step of ``step[l]``. A
+write step moves all eight WR_DQ words of the lane and its WR_OFS word by
+``step[l]`` in one cycle (see Deltas). Because the offset word keeps what
+was applied, a step cut short by a closed window is made up by the next
+measurement.
+
+Gate tracking
+~~~~~~~~~~~~~
+
+Every lane has a signed vote. A ``phy_gate_late`` pulse adds one and a
+``phy_gate_early`` pulse subtracts one, so both in one cycle cancel. When
+the vote reaches +8 the lane gets a pending gate step of +1 tap, and at -8
+one of -1 tap, and the vote is cleared. A lane has at most one pending gate
+step. From the cycle the step becomes pending until it has been applied and
+64 more cycles have passed, the vote stays at 0 and samples are ignored.
+Gate steps do not raise ``dfi_phyupd_req``. They wait for any open window of
+the channel, a phyupd window of oscillator tracking or a ctrlupd window.
+
+Lane operations
+~~~~~~~~~~~~~~~
+
+A lane operation applies one pending step of one lane. At most one is
+applied per cycle, and only in a cycle in which its channel's window is
+open and its loop is running. Among the lanes of all channels with an open
+window, the lowest channel goes first, then the lowest lane, and a lane's
+gate step goes before its write step. The step leaves pending in the cycle
+it is applied, and the operation lands as described in Deltas.
+
+``dfi_ctrlupd_ack`` sees a channel as having a step pending while any of
+its lanes has a pending gate or write step.
 
 Training
 --------
