@@ -71,6 +71,98 @@ windows, windows straddling a UI boundary, noisy edges, twin windows for the
 tie rule, windows at the scan edges, clear and reset in mid search, and
 ``TAPS_PER_UI`` of 32, 64, 100 and 256.
 
+Device and channel model
+------------------------
+
+The device model (``mrw_tb_dram``) answers the command-request port from the
+trim bus and from what the DRAM has learnt by MRW. Every channel has its own
+geometry, drawn from one seed per channel, so a channel is repeated exactly
+by its seed. The seed of channel ``c`` is ``16 * SEED + c`` unless a test
+sets it. The same values are handed to the C model, which computes the true
+eye centres from them and from nothing else.
+
+Positions ``x`` are linear taps (``ui * T + tap``) of the word under test. A
+unit has, at a Vref code ``v``, the window ``[C - H(v), C + H(v)]`` with
+
+.. code-block:: none
+
+   H(v) = max(0, H0 - floor(|v - VOPT| * SLOPE / 16))
+
+and no window when ``H(v)`` is 0. Its true centre is ``C`` at every Vref, and
+its width at ``v`` is ``2 * H(v) + 1``.
+
+================ ========== ============================ =========================================
+Parameter (id)   Per        Drawn from                   Use
+================ ========== ============================ =========================================
+CA_C (0)         channel    T to 3T - 1                  CA eye centre, CA delay
+CA_H0 (1)        channel    T/2 to 3T/4
+CA_VOPT (2)      channel    24 to 56                     against the CA Vref of the last CA_VREF MRW
+CA_SLOPE (3)     channel    T/8 to T/4
+WL_E (4)         lane       T to 3T/2                    0-to-1 transition of the WL feedback
+G_LO, G_HI (5,6) lane       G_LO 2T to 4T, width         read gate window (the test may set its own)
+                            5T/4 to 2T
+RD_C (7)         DQ         lane base T to 2T - 1, plus  read eye centre, read DQ delay
+                            a skew of 0 to T
+RD_H0 (8)        DQ         T/4 to T/3
+RD_VOPT (9)      lane       36 to 68                     against the lane's receiver Vref trim
+RD_SLOPE (10)    lane       T/8 to T/4
+WR_C (11)        DQ         as RD_C                      write eye centre, write DQ delay
+WR_H0 (12)       DQ         T/4 to T/3
+WR_VOPT (13)     channel    20 to 52                     against the write Vref of the last
+                                                         WR_VREF MRW
+WR_SLOPE (14)    channel    T/8 to T/4
+JITTER (15)      channel    0 to T/32 (0 to 1 below      J
+                            T = 64)
+TDQS2DQ (16)     channel    3T to 6T                     write DQS-to-DQ delay ``d0`` in taps
+================ ========== ============================ =========================================
+
+The draws are integers, uniform and inclusive, from a counter-based
+generator of the channel seed (a 32-bit Weyl sequence through the
+MurmurHash3 finalizer). The C model is given the drawn values by parameter
+id, never the seed.
+
+Answers of the model:
+
+* Every command draws, for every unit, a jitter ``j`` uniform in ``-J`` to
+  ``J``. A unit passes when ``x + j`` is inside its window.
+* CBT_PAT returns the opcode in bits 7:0 when the CA delay passes, and the
+  opcode XOR a non-zero random byte otherwise.
+* WL_PULSE returns all 64 bits of a lane as 1 when
+  ``(x + j - WL_E) mod 2T`` is below ``T`` (the DQS delay in the high half of
+  the clock period after the transition), and as 0 otherwise. The true result
+  is ``WL_E``.
+* GATE_PROBE returns the calibration pattern of the lane when the gate delay
+  is inside the lane's gate window, whose edges each move by one tap with the
+  test's edge-jitter probability, and corrupted data otherwise.
+* RDQ_CAL returns the calibration pattern of the MRWs per DQ, with at least
+  one of the 16 transfers flipped on every DQ outside its read eye at the
+  lane's receiver Vref trim.
+* FIFO_WR data is stored per DQ, with at least one transfer flipped on every
+  DQ outside its write eye at the channel's write Vref. FIFO_RD returns the
+  stored burst.
+* OSC_START latches ``round(K / (d0 + drift))``, saturated to 15 bits, with
+  ``K`` the active set point's ``OSC_K``. MRRs at the OSC_LSB and OSC_MSB
+  entries' addresses return its two bytes, and any other MRR returns the last
+  opcode written to that address.
+* Responses come back in order, 16 to 32 cycles after the command, with
+  random gaps between beats. ``cmd_req_ready`` follows a random duty cycle
+  with occasional stalls of 10 to 60 cycles.
+
+Drift starts when a test asks for it and adds ``drift`` taps, one every
+given number of cycles, to every ``WR_C`` of the channel, to ``d0`` and to
+the gate window.
+
+For every accepted command with a response the model records the per-unit
+pass mask it answered with (CA: bit 0, WL and GATE_PROBE: bit per lane,
+RDQ_CAL and FIFO_RD: bit per DQ of the channel) and, for an MRR, the byte.
+The scoreboard hands exactly these records to the C model, which predicts
+every training trim write and every command from them.
+
+The model also checks the port: payload held until the transfer, the last
+flag of FIFO_WR beats, zero data outside FIFO_WR, no CBT_PAT outside command
+bus training and no WL_PULSE outside write leveling, and that no trim of a
+probe changes while a response of that probe is owed.
+
 Other checks
 ------------
 
