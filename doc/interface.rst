@@ -381,7 +381,7 @@ Name                 Offset Access Fields (reset value)
                                    [11] DFI_COMPLETE
 ``IRQ_STATUS``       0x010  W1C    [0] FAULT, [1] TRAIN_DONE, [2] TRAIN_ERR,
                                    [3] FREQ_ERR, [4] PHYUPD_TIMEOUT, [5] SBE,
-                                   [6] RSP_ERR, [7] DELTA_SAT
+                                   [6] RSP_ERR, [7] DELTA_SAT, [8] OSC_REJECT
 ``IRQ_ENABLE``       0x014  RW     same bits as IRQ_STATUS (0)
 ``COMMAND``          0x018  WO     [0] FAULT_CLEAR
 ``FAULT_INFO``       0x01C  RO     [2:0] cause, [6:4] set point, [9:8] channel,
@@ -493,7 +493,8 @@ TRAIN_DONE when a training job ends, TRAIN_ERR when it ends with a step
 error or a timeout, FREQ_ERR on an out-of-range handshake, PHYUPD_TIMEOUT on
 a phyupd timeout, SBE on any corrected single-bit error, RSP_ERR on a
 response beat that no command is owed (see Owed responses), DELTA_SAT when a
-delta saturates a word (see Update windows). ``irq`` is high while
+delta saturates a word (see Update windows), OSC_REJECT when oscillator
+tracking rejects a count (see Drift tracking). ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 
 DFI handshake
