@@ -1,1 +1,4 @@
 dv/model/mrw_model.c
+dv/model/mrw_model_eye.c
+dv/model/mrw_model_job.c
+dv/model/mrw_model_chan.c

@@ -78,7 +78,38 @@ static void test_registers(void)
     expect_int("STATUS after sweep", rdata, 0x1);
     expect_int("ID write", mrw_model_reg_write(0x000, 0, 0xF), 1);
     expect_int("unaligned", mrw_model_reg_read(0x002, &rdata), 1);
-    expect_int("hole 0x030", mrw_model_reg_access(0x030), -1);
+    expect_int("hole 0x034", mrw_model_reg_access(0x034), -1);
+    mrw_model_reg_read(0x030, &rdata);
+    expect_int("SCRUB_CFG reset", rdata, 0x0100);
+    expect_int("SCRUB_CFG write", mrw_model_reg_write(0x030, 0x12345678, 0xF), 0);
+    mrw_model_reg_read(0x030, &rdata);
+    expect_int("SCRUB_CFG data", rdata, 0x5678);
+    expect_int("IRQ_STATUS bits", mrw_model_reg_access(0x010), 2);
+    mrw_model_reg_write(0x014, -1, 0xF);
+    mrw_model_reg_read(0x014, &rdata);
+    expect_int("IRQ_ENABLE RSP_ERR and DELTA_SAT", rdata, 0xFF);
+
+    /* second per-set-point block, set point 2 at 0x160 */
+    mrw_model_reg_read(0x160, &rdata);
+    expect_int("SCAN_CFG reset", rdata, 0x20);
+    mrw_model_reg_read(0x164, &rdata);
+    expect_int("RD_VREF_CFG reset", rdata, 0x00060820);
+    mrw_model_reg_read(0x168, &rdata);
+    expect_int("WR_VREF_CFG reset", rdata, 0x00060810);
+    mrw_model_reg_read(0x16C, &rdata);
+    expect_int("OSC_CFG reset", rdata, 0x100);
+    expect_int("SCAN_CFG write", mrw_model_reg_write(0x160, -1, 0xF), 0);
+    mrw_model_reg_read(0x160, &rdata);
+    expect_int("SCAN_CFG fields", rdata, 0x000300FF);
+    mrw_model_reg_write(0x164, -1, 0xF);
+    mrw_model_reg_read(0x164, &rdata);
+    expect_int("RD_VREF_CFG fields", rdata, 0x000F7F7F);
+    mrw_model_reg_write(0x16C, -1, 0xF);
+    mrw_model_reg_read(0x16C, &rdata);
+    expect_int("OSC_CFG fields", rdata, 0x7FFF);
+    expect_int("SCAN_CFG partial strobe", mrw_model_reg_write(0x170, 0, 0x1), 1);
+    expect_int("OSC_CFG FSP3", mrw_model_reg_access(0x17C), 0);
+    expect_int("SCAN_CFG FSP4 hole", mrw_model_reg_access(0x180), -1);
 
     /* set point 3 is the last one, 4 is a hole */
     expect_int("FSP3 OSC_K access", mrw_model_reg_access(0x040 + 0x60 + 0x1C), 0);

@@ -1,28 +1,9 @@
-#include "mrw_model.h"
+#include "mrw_model_int.h"
 
 #include <stdio.h>
 #include <string.h>
 
-/* BUILD LIMITS */
-#define MAX_CH 4
-#define MAX_LANES 4
-#define MAX_FSP 8
-#define SLOTS_PER_LANE 32
-#define MAX_SLOTS (SLOTS_PER_LANE * MAX_LANES)
-#define NUM_KINDS 11
-#define KIND_NONE 15
-#define MRT_ENTRIES 32
-#define MAX_POINTS 256
-#define MAX_SCAN 512 /* S + F - 1 with S up to 256 and F up to 255 */
-
-typedef struct {
-    int num_ch;
-    int lanes;
-    int taps;
-    int num_fsp;
-} mrw_build_t;
-
-static mrw_build_t build = {2, 2, 64, 4};
+mrw_build_t mrw_build = {2, 2, 64, 4};
 
 /* ------------------------------------------------------------------ */
 /* SECDED                                                             */
@@ -125,16 +106,27 @@ static const mrw_slot_t lane_slot_table[SLOTS_PER_LANE] = {
     {KIND_NONE, 0}, {KIND_NONE, 0}, {KIND_NONE, 0}, {KIND_NONE, 0},
 };
 
-static int slot_kind(int slot)
+int mrw_slot_kind(int slot)
 {
     const mrw_slot_t *entry;
-    if (slot < 0 || slot >= SLOTS_PER_LANE * build.lanes)
+    if (slot < 0 || slot >= SLOTS_PER_LANE * mrw_build.lanes)
         return KIND_NONE;
     entry = &lane_slot_table[slot % SLOTS_PER_LANE];
     if (entry->lane0_only && slot >= SLOTS_PER_LANE)
         return KIND_NONE;
     return entry->kind;
 }
+
+int mrw_kind_reset(int kind) { return kind >= 0 && kind < NUM_KINDS ? kind_table[kind].reset_value : 0; }
+
+int mrw_split_word(int linear)
+{
+    int ui = linear / mrw_build.taps;
+    int tap = linear % mrw_build.taps;
+    return ((ui & 0xFF) << 8) | (tap & 0xFF);
+}
+
+int mrw_linear(int word) { return ((word >> 8) & 0xFF) * mrw_build.taps + (word & 0xFF); }
 
 /* ------------------------------------------------------------------ */
 /* REGISTERS                                                          */
@@ -153,6 +145,7 @@ enum {
     REG_TRAIN_STATUS,
     REG_SBE_COUNT,
     REG_PHYUPD_TIMEOUTS,
+    REG_SCRUB_CFG,
     NUM_REGS
 };
 
@@ -170,14 +163,15 @@ static mrw_reg_t reg_table[NUM_REGS] = {
     {"PARAM", 0x004, MRW_ACC_RO, 0, 0},
     {"CTRL", 0x008, MRW_ACC_RW, 0x7, 0},
     {"STATUS", 0x00C, MRW_ACC_RO, 0, 0x1},
-    {"IRQ_STATUS", 0x010, MRW_ACC_W1C, 0x3F, 0},
-    {"IRQ_ENABLE", 0x014, MRW_ACC_RW, 0x3F, 0},
+    {"IRQ_STATUS", 0x010, MRW_ACC_W1C, 0xFF, 0},
+    {"IRQ_ENABLE", 0x014, MRW_ACC_RW, 0xFF, 0},
     {"COMMAND", 0x018, MRW_ACC_WO, 0, 0},
     {"FAULT_INFO", 0x01C, MRW_ACC_RO, 0, 0},
     {"SP_VALID", 0x020, MRW_ACC_W1C, 0, 0},
     {"TRAIN_STATUS", 0x024, MRW_ACC_RO, 0, 0},
     {"SBE_COUNT", 0x028, MRW_ACC_RO_WC, 0, 0},
     {"PHYUPD_TIMEOUTS", 0x02C, MRW_ACC_RO_WC, 0, 0},
+    {"SCRUB_CFG", 0x030, MRW_ACC_RW, 0xFFFF, 0x0100},
 };
 
 enum {
@@ -189,8 +183,15 @@ enum {
     FSP_UPD_CFG,
     FSP_TRACK_CFG,
     FSP_OSC_K,
+    FSP_SCAN_CFG,
+    FSP_RD_VREF_CFG,
+    FSP_WR_VREF_CFG,
+    FSP_OSC_CFG,
     NUM_FSP_REGS
 };
+
+/* The first eight sit in the block at 0x040, the rest in the block at 0x140 */
+#define FSP_FIRST_BLOCK 8
 
 static const mrw_reg_t fsp_reg_table[NUM_FSP_REGS] = {
     {"RATE", 0x00, MRW_ACC_RW, 0x00001FFFu, 4266},
@@ -201,6 +202,10 @@ static const mrw_reg_t fsp_reg_table[NUM_FSP_REGS] = {
     {"UPD_CFG", 0x14, MRW_ACC_RW, 0x00FFFFFFu, 0x00040100u},
     {"TRACK_CFG", 0x18, MRW_ACC_RW, 0xFFFFFFFFu, 0x02001000u},
     {"OSC_K", 0x1C, MRW_ACC_RW, 0x00FFFFFFu, 0x00100000u},
+    {"SCAN_CFG", 0x0, MRW_ACC_RW, 0x000300FFu, 0x00000020u},
+    {"RD_VREF_CFG", 0x4, MRW_ACC_RW, 0x000F7F7Fu, 0x00060820u},
+    {"WR_VREF_CFG", 0x8, MRW_ACC_RW, 0x000F7F7Fu, 0x00060810u},
+    {"OSC_CFG", 0xC, MRW_ACC_RW, 0x00007FFFu, 0x00000100u},
 };
 
 #define CTRL_LOCK 0x1u
@@ -210,6 +215,8 @@ static const mrw_reg_t fsp_reg_table[NUM_FSP_REGS] = {
 /* Window bases and strides, byte addresses */
 #define FSP_REG_BASE 0x040
 #define FSP_REG_STRIDE 0x20
+#define FSP_REG2_BASE 0x140
+#define FSP_REG2_STRIDE 0x10
 #define MRT_BASE 0x200
 #define DFLT_BASE 0x300
 #define DFLT_FSP_STRIDE 0x40
@@ -265,10 +272,17 @@ static target_t decode_address(int addr)
         }
     }
 
-    if (addr >= FSP_REG_BASE && addr < FSP_REG_BASE + FSP_REG_STRIDE * build.num_fsp) {
+    if (addr >= FSP_REG_BASE && addr < FSP_REG_BASE + FSP_REG_STRIDE * mrw_build.num_fsp) {
         target.kind = TGT_FSP_REG;
         target.fsp = (addr - FSP_REG_BASE) / FSP_REG_STRIDE;
         target.index = ((addr - FSP_REG_BASE) % FSP_REG_STRIDE) / 4;
+        return target;
+    }
+
+    if (addr >= FSP_REG2_BASE && addr < FSP_REG2_BASE + FSP_REG2_STRIDE * mrw_build.num_fsp) {
+        target.kind = TGT_FSP_REG;
+        target.fsp = (addr - FSP_REG2_BASE) / FSP_REG2_STRIDE;
+        target.index = FSP_FIRST_BLOCK + ((addr - FSP_REG2_BASE) % FSP_REG2_STRIDE) / 4;
         return target;
     }
 
@@ -278,7 +292,7 @@ static target_t decode_address(int addr)
         return target;
     }
 
-    if (addr >= DFLT_BASE && addr < DFLT_BASE + DFLT_FSP_STRIDE * build.num_fsp) {
+    if (addr >= DFLT_BASE && addr < DFLT_BASE + DFLT_FSP_STRIDE * mrw_build.num_fsp) {
         int kind = ((addr - DFLT_BASE) % DFLT_FSP_STRIDE) / 4;
         if (kind >= NUM_KINDS)
             return target;
@@ -288,9 +302,9 @@ static target_t decode_address(int addr)
         return target;
     }
 
-    if (addr >= ACTIVE_BASE && addr < ACTIVE_BASE + ACTIVE_CH_STRIDE * build.num_ch) {
+    if (addr >= ACTIVE_BASE && addr < ACTIVE_BASE + ACTIVE_CH_STRIDE * mrw_build.num_ch) {
         int slot = ((addr - ACTIVE_BASE) % ACTIVE_CH_STRIDE) / 4;
-        if (slot_kind(slot) == KIND_NONE)
+        if (mrw_slot_kind(slot) == KIND_NONE)
             return target;
         target.kind = TGT_ACTIVE;
         target.ch = (addr - ACTIVE_BASE) / ACTIVE_CH_STRIDE;
@@ -298,11 +312,11 @@ static target_t decode_address(int addr)
         return target;
     }
 
-    if (addr >= SHADOW_BASE && addr < SHADOW_BASE + SHADOW_CH_STRIDE * build.num_ch) {
+    if (addr >= SHADOW_BASE && addr < SHADOW_BASE + SHADOW_CH_STRIDE * mrw_build.num_ch) {
         int offset = (addr - SHADOW_BASE) % SHADOW_CH_STRIDE;
         int fsp = offset / SHADOW_FSP_STRIDE;
         int slot = (offset % SHADOW_FSP_STRIDE) / 4;
-        if (fsp >= build.num_fsp || slot_kind(slot) == KIND_NONE)
+        if (fsp >= mrw_build.num_fsp || mrw_slot_kind(slot) == KIND_NONE)
             return target;
         target.kind = TGT_SHADOW;
         target.ch = (addr - SHADOW_BASE) / SHADOW_CH_STRIDE;
@@ -323,9 +337,9 @@ void mrw_model_reg_reset(void)
 
     memset(&regs, 0, sizeof(regs));
 
-    reg_table[REG_PARAM].reset = (unsigned)build.num_ch | ((unsigned)build.lanes << 8) |
-                                 ((unsigned)build.taps << 16) | ((unsigned)build.num_fsp << 28);
-    reg_table[REG_SP_VALID].wmask = (1u << build.num_fsp) - 1;
+    reg_table[REG_PARAM].reset = (unsigned)mrw_build.num_ch | ((unsigned)mrw_build.lanes << 8) |
+                                 ((unsigned)mrw_build.taps << 16) | ((unsigned)mrw_build.num_fsp << 28);
+    reg_table[REG_SP_VALID].wmask = (1u << mrw_build.num_fsp) - 1;
     for (i = 0; i < NUM_REGS; i++)
         regs.reg[i] = reg_table[i].reset;
 
@@ -339,7 +353,7 @@ void mrw_model_reg_reset(void)
     /* Active bank shows the reset values, the sweep leaves shadow encoded the same */
     for (ch = 0; ch < MAX_CH; ch++) {
         for (slot = 0; slot < MAX_SLOTS; slot++) {
-            int kind = slot_kind(slot);
+            int kind = mrw_slot_kind(slot);
             int value = (kind == KIND_NONE) ? 0 : kind_table[kind].reset_value;
             regs.active[ch][slot] = value;
             for (fsp = 0; fsp < MAX_FSP; fsp++)
@@ -470,331 +484,17 @@ int mrw_model_reg_read(int addr, int *rdata)
     }
 }
 
-/* ------------------------------------------------------------------ */
-/* EYE SEARCH                                                         */
-/* ------------------------------------------------------------------ */
-
-typedef enum { EYE_IDLE, EYE_COARSE, EYE_LEFT, EYE_RIGHT, EYE_DONE } eye_phase_t;
-
-typedef struct {
-    int units;
-    int unit_en;
-    int range_start; /* linear */
-    int step;
-    int points;
-    int min_run;
-    int passes;
-
-    eye_phase_t phase;
-    int index; /* probe index inside the phase */
-    int probe_ready;
-    int probe_mask;
-    int probe_uniform;
-    int probe_pos[MRW_MODEL_MAX_UNITS]; /* linear */
-    int votes[MRW_MODEL_MAX_UNITS];
-    int commands;
-
-    unsigned char coarse_pass[MRW_MODEL_MAX_UNITS][MAX_POINTS];
-    unsigned char scan_pass[MRW_MODEL_MAX_UNITS][MAX_SCAN];
-    int found;
-    int k1[MRW_MODEL_MAX_UNITS];
-    int k2[MRW_MODEL_MAX_UNITS];
-    int left[MRW_MODEL_MAX_UNITS];
-    int right[MRW_MODEL_MAX_UNITS];
-    int center[MRW_MODEL_MAX_UNITS];
-} mrw_eye_t;
-
-static mrw_eye_t eye;
-
-static int split_word(int linear)
-{
-    int ui = linear / build.taps;
-    int tap = linear % build.taps;
-    return ((ui & 0xFF) << 8) | (tap & 0xFF);
-}
-
-static int coarse_position(int k) { return eye.range_start + k * eye.step; }
-
-static int phase_length(eye_phase_t phase)
-{
-    switch (phase) {
-    case EYE_COARSE:
-        return eye.points;
-    case EYE_LEFT:
-    case EYE_RIGHT:
-        return eye.step + eye.min_run - 1;
-    default:
-        return 0;
-    }
-}
-
-/* Position of unit u in probe j of a fine scan */
-static int fine_position(eye_phase_t phase, int u, int j)
-{
-    if (phase == EYE_LEFT)
-        return coarse_position(eye.k1[u]) - eye.step + 1 + j;
-    return coarse_position(eye.k2[u]) - eye.min_run + 1 + j;
-}
-
-static void choose_runs(void)
-{
-    int need = (eye.min_run + eye.step - 1) / eye.step;
-    int u;
-    if (need < 1)
-        need = 1;
-
-    eye.found = 0;
-    for (u = 0; u < eye.units; u++) {
-        int best_len = 0;
-        int k = 0;
-        if (!((eye.unit_en >> u) & 1))
-            continue;
-        while (k < eye.points) {
-            int start;
-            if (!eye.coarse_pass[u][k]) {
-                k++;
-                continue;
-            }
-            start = k;
-            while (k < eye.points && eye.coarse_pass[u][k])
-                k++;
-            if (k - start >= need && k - start > best_len) {
-                best_len = k - start;
-                eye.k1[u] = start;
-                eye.k2[u] = k - 1;
-            }
-        }
-        if (best_len > 0)
-            eye.found |= (int)(1u << u);
-    }
-}
-
-static int run_passes(const unsigned char *pass, int first, int count)
+/* Configuration, MR table and default row of set point fsp, as a training job reads them */
+void mrw_regs_job_config(int fsp, int *cfg, int *mrt, int *dflt)
 {
     int i;
-    for (i = first; i < first + count; i++)
-        if (!pass[i])
-            return 0;
-    return 1;
+    for (i = 0; i < MRW_CFG_COUNT; i++)
+        cfg[i] = (int)regs.fsp_reg[fsp][i];
+    for (i = 0; i < MRT_ENTRIES; i++)
+        mrt[i] = regs.mrt[i];
+    for (i = 0; i < NUM_KINDS; i++)
+        dflt[i] = regs.dflt[fsp][i];
 }
-
-/* Edges need a passing run of max(1, F) taps inside the scan. With F = 0 the scan stops
-   one short of c_k1 (c_k2), which passed in the coarse scan and is the default edge. */
-static int edge_run(void) { return eye.min_run < 1 ? 1 : eye.min_run; }
-
-static void find_left_edges(void)
-{
-    int scan_len = phase_length(EYE_LEFT);
-    int run = edge_run();
-    int u;
-    for (u = 0; u < eye.units; u++) {
-        int i;
-        if (!((eye.found >> u) & 1))
-            continue;
-        eye.left[u] = coarse_position(eye.k1[u]);
-        for (i = 0; i + run <= scan_len; i++) {
-            if (run_passes(eye.scan_pass[u], i, run)) {
-                eye.left[u] = fine_position(EYE_LEFT, u, i);
-                break;
-            }
-        }
-    }
-}
-
-static void find_right_edges(void)
-{
-    int scan_len = phase_length(EYE_RIGHT);
-    int run = edge_run();
-    int u;
-    for (u = 0; u < eye.units; u++) {
-        int j;
-        if (!((eye.found >> u) & 1))
-            continue;
-        eye.right[u] = coarse_position(eye.k2[u]);
-        for (j = scan_len - 1; j >= run - 1; j--) {
-            if (run_passes(eye.scan_pass[u], j - run + 1, run)) {
-                eye.right[u] = fine_position(EYE_RIGHT, u, j);
-                break;
-            }
-        }
-        eye.center[u] = (eye.left[u] + eye.right[u]) / 2;
-    }
-}
-
-static void end_phase(void)
-{
-    switch (eye.phase) {
-    case EYE_COARSE:
-        choose_runs();
-        eye.phase = eye.found ? EYE_LEFT : EYE_DONE;
-        break;
-    case EYE_LEFT:
-        find_left_edges();
-        eye.phase = EYE_RIGHT;
-        break;
-    case EYE_RIGHT:
-        find_right_edges();
-        eye.phase = EYE_DONE;
-        break;
-    default:
-        eye.phase = EYE_DONE;
-        break;
-    }
-    eye.index = 0;
-    memset(eye.scan_pass, 0, sizeof(eye.scan_pass));
-}
-
-/* Build the probe at the current index; a probe without any unit is skipped and fails */
-static void prepare_probe(void)
-{
-    while (eye.phase != EYE_DONE) {
-        int u;
-        if (eye.index >= phase_length(eye.phase)) {
-            end_phase();
-            continue;
-        }
-
-        eye.probe_mask = 0;
-        eye.probe_uniform = (eye.phase == EYE_COARSE);
-        for (u = 0; u < eye.units; u++) {
-            if (eye.phase == EYE_COARSE) {
-                eye.probe_pos[u] = coarse_position(eye.index);
-                if ((eye.unit_en >> u) & 1)
-                    eye.probe_mask |= (int)(1u << u);
-            } else {
-                eye.probe_pos[u] = fine_position(eye.phase, u, eye.index);
-                if (((eye.found >> u) & 1) && eye.probe_pos[u] >= 0)
-                    eye.probe_mask |= (int)(1u << u);
-            }
-        }
-
-        if (eye.probe_mask) {
-            eye.probe_ready = 1;
-            eye.commands = 0;
-            memset(eye.votes, 0, sizeof(eye.votes));
-            return;
-        }
-        eye.index++;
-    }
-    eye.probe_ready = 0;
-}
-
-void mrw_model_eye_begin(int units, int unit_en, int range_start_word, int coarse_step,
-                         int points, int min_run, int passes)
-{
-    memset(&eye, 0, sizeof(eye));
-    if (units > MRW_MODEL_MAX_UNITS)
-        units = MRW_MODEL_MAX_UNITS;
-    eye.units = units;
-    eye.unit_en = unit_en & (units == 32 ? -1 : (int)((1u << units) - 1));
-    eye.range_start = ((range_start_word >> 8) & 0xFF) * build.taps + (range_start_word & 0xFF);
-    eye.step = coarse_step < 1 ? 1 : coarse_step;
-    eye.points = points < MAX_POINTS ? points : MAX_POINTS - 1;
-    eye.min_run = min_run < 0 ? 0 : min_run;
-    eye.passes = passes < 1 ? 1 : passes;
-    eye.phase = EYE_COARSE;
-    eye.index = 0;
-    prepare_probe();
-}
-
-int mrw_model_eye_next(int *pos, int *mask, int *uniform)
-{
-    int u;
-    if (!eye.probe_ready) {
-        *mask = 0;
-        *uniform = 0;
-        return 0;
-    }
-    for (u = 0; u < MRW_MODEL_MAX_UNITS; u++)
-        pos[u] = (u < eye.units && eye.probe_pos[u] >= 0) ? split_word(eye.probe_pos[u]) : 0;
-    *mask = eye.probe_mask;
-    *uniform = eye.probe_uniform;
-    return 1;
-}
-
-void mrw_model_eye_command(int pass_mask)
-{
-    int u;
-    if (!eye.probe_ready) {
-        fprintf(stderr, "mrw_model: eye command with no probe outstanding\n");
-        return;
-    }
-    for (u = 0; u < eye.units; u++)
-        if ((pass_mask >> u) & 1)
-            eye.votes[u]++;
-    if (++eye.commands < eye.passes)
-        return;
-
-    /* majority vote of the probe, units outside the mask fail */
-    for (u = 0; u < eye.units; u++) {
-        int pass = ((eye.probe_mask >> u) & 1) && eye.votes[u] > eye.passes / 2;
-        if (eye.phase == EYE_COARSE)
-            eye.coarse_pass[u][eye.index] = (unsigned char)pass;
-        else
-            eye.scan_pass[u][eye.index] = (unsigned char)pass;
-    }
-    eye.index++;
-    prepare_probe();
-}
-
-int mrw_model_eye_result(int *center)
-{
-    int u;
-    for (u = 0; u < MRW_MODEL_MAX_UNITS; u++)
-        center[u] = ((eye.found >> u) & 1) ? split_word(eye.center[u]) : 0;
-    return eye.phase == EYE_DONE ? eye.found : 0;
-}
-
-/* ------------------------------------------------------------------ */
-/* GATE STEP                                                          */
-/* ------------------------------------------------------------------ */
-
-#define SLOT_GATE 17
-#define TWR_WORD 0
-#define TWR_CHANNEL 2
-
-int mrw_model_gate_probe_writes(int lanes, int uniform, int mask, const int *pos, int *slot,
-                                int *mode, int *data)
-{
-    int lane;
-    int count = 0;
-
-    if (uniform) {
-        slot[0] = SLOT_GATE;
-        mode[0] = TWR_CHANNEL;
-        data[0] = pos[0] & 0xFFFF;
-        return 1;
-    }
-    for (lane = 0; lane < lanes; lane++) {
-        if (!((mask >> lane) & 1))
-            continue;
-        slot[count] = SLOTS_PER_LANE * lane + SLOT_GATE;
-        mode[count] = TWR_WORD;
-        data[count] = pos[lane] & 0xFFFF;
-        count++;
-    }
-    return count;
-}
-
-int mrw_model_gate_final_writes(int lanes, int found, const int *center, const int *dflt,
-                                int *slot, int *data)
-{
-    int lane;
-    for (lane = 0; lane < lanes; lane++) {
-        slot[lane] = SLOTS_PER_LANE * lane + SLOT_GATE;
-        data[lane] = (((found >> lane) & 1) ? center[lane] : dflt[lane]) & 0xFFFF;
-    }
-    return lanes;
-}
-
-int mrw_model_rdqcal_expected(int lo, int hi, int inv, int beat, int dq)
-{
-    int pattern = ((hi & 0xFF) << 8) | (lo & 0xFF);
-    int invert = bit_of(inv, dq % 8) ? 0xFF : 0x00;
-    return ((pattern >> (8 * (beat & 1))) & 0xFF) ^ invert;
-}
-
-double mrw_model_true_center(int lo_lin, int hi_lin) { return (lo_lin + hi_lin) / 2.0; }
 
 /* ------------------------------------------------------------------ */
 /* BUILD                                                              */
@@ -802,10 +502,10 @@ double mrw_model_true_center(int lo_lin, int hi_lin) { return (lo_lin + hi_lin) 
 
 void mrw_model_build(int num_ch, int lanes, int taps, int num_fsp)
 {
-    build.num_ch = num_ch < 1 ? 1 : (num_ch > MAX_CH ? MAX_CH : num_ch);
-    build.lanes = lanes < 1 ? 1 : (lanes > MAX_LANES ? MAX_LANES : lanes);
-    build.taps = taps < 1 ? 1 : (taps > 256 ? 256 : taps);
-    build.num_fsp = num_fsp < 1 ? 1 : (num_fsp > MAX_FSP ? MAX_FSP : num_fsp);
+    mrw_build.num_ch = num_ch < 1 ? 1 : (num_ch > MAX_CH ? MAX_CH : num_ch);
+    mrw_build.lanes = lanes < 1 ? 1 : (lanes > MAX_LANES ? MAX_LANES : lanes);
+    mrw_build.taps = taps < 1 ? 1 : (taps > 256 ? 256 : taps);
+    mrw_build.num_fsp = num_fsp < 1 ? 1 : (num_fsp > MAX_FSP ? MAX_FSP : num_fsp);
     mrw_model_reg_reset();
-    memset(&eye, 0, sizeof(eye));
+    mrw_eye_clear_all();
 }

@@ -35,16 +35,98 @@ int mrw_model_reg_access(int addr);
 
 void mrw_model_eye_begin(int units, int unit_en, int range_start_word, int coarse_step,
                          int points, int min_run, int passes);
+void mrw_model_eye_begin_rescan(int units, int unit_en, int range_start_word, int coarse_step,
+                                int points, int min_run, int passes, int rescan);
 int mrw_model_eye_next(int *pos, int *mask, int *uniform);
 void mrw_model_eye_command(int pass_mask);
 int mrw_model_eye_result(int *center);
+int mrw_model_eye_edges(int *left, int *right);
+int mrw_model_eye_pass_index(void);
+
+/* VREF GRID */
+#define MRW_MODEL_MAX_GROUPS 4
+
+void mrw_model_vref_begin(int lanes, int per_lane, int start, int step, int points,
+                          const int *dflt);
+int mrw_model_vref_next(int *code, int *group_mask, int *uniform, int *unit_en, int *halve);
+void mrw_model_vref_point(int found, const int *left, const int *right);
+int mrw_model_vref_result(int *code);
+
+/* FIFO DATA */
+enum { MRW_PAT_PRBS7 = 0, MRW_PAT_PRBS15 = 1, MRW_PAT_AGGRESSOR = 2 };
+
+int mrw_model_fifo_bit(int pattern, int dq, int transfer);
+void mrw_model_fifo_beat(int pattern, int lanes, int pass, int beat, int *data);
+int mrw_model_cbt_opcode(int pass);
+int mrw_model_rdqcal_expected(int lo, int hi, int inv, int beat, int dq);
+
+/* TRAINING JOB */
+
+/* Event types returned by mrw_model_job_next */
+enum {
+    MRW_EV_END = 0,    /* job finished, ev[4] = step error bits of every channel */
+    MRW_EV_TRIM = 1,   /* training trim write */
+    MRW_EV_CMD = 2,    /* one beat on the command-request port */
+    MRW_EV_RESULT = 3, /* the model needs one pass result, see mrw_model_job_result */
+    MRW_EV_STEP = 4    /* a step of a channel ended, ev[4] = its error bit */
+};
+
+/* Fields of ev[] */
+enum {
+    MRW_EVF_CH = 0,     /* channel */
+    MRW_EVF_STEP = 1,   /* step bit of the Training table, 8 for the closing pass */
+    MRW_EVF_KIND = 2,   /* TRIM: mode, CMD: op, RESULT: 0 pass mask or 1 MRR byte */
+    MRW_EVF_ADDR = 3,   /* TRIM: slot, CMD: MR address */
+    MRW_EVF_DATA = 4,   /* TRIM: data, CMD: MR opcode, STEP and END: error bits */
+    MRW_EVF_LAST = 5,   /* CMD: cmd_req_last */
+    MRW_EVF_GAP = 6,    /* least cycles from the previous event's transfer to this one */
+    MRW_EVF_PASS = 7,   /* CMD and RESULT: pass index inside the probe, else -1 */
+    MRW_EVF_COUNT = 8
+};
+
+enum { MRW_TWR_WORD = 0, MRW_TWR_CHANNEL = 2 };
+
+/* Raw per-set-point registers handed to mrw_model_job_begin, in this order */
+enum {
+    MRW_CFG_RATE,
+    MRW_CFG_TRAIN,
+    MRW_CFG_EYE,
+    MRW_CFG_GATE,
+    MRW_CFG_STEP_LIMIT,
+    MRW_CFG_UPD,
+    MRW_CFG_TRACK,
+    MRW_CFG_OSC_K,
+    MRW_CFG_SCAN,
+    MRW_CFG_RD_VREF,
+    MRW_CFG_WR_VREF,
+    MRW_CFG_OSC,
+    MRW_CFG_COUNT
+};
+
+void mrw_model_job_begin(int fsp, const int *cfg, const int *mrt, const int *dflt);
+void mrw_model_job_begin_regs(int fsp);
+int mrw_model_job_next(int *ev, int *data);
+void mrw_model_job_result(int value);
+int mrw_model_job_word(int ch, int slot);
+int mrw_model_job_step_err(void);
+int mrw_model_job_sp_valid(void);
+int mrw_model_job_train_status(void);
+
+/* CHANNEL GEOMETRY AND TRUE CENTRES */
+void mrw_model_chan_reset(void);
+void mrw_model_chan_set(int ch, int param, int index, int value);
+int mrw_model_true_centers(int ch, int step, int vref, double *center);
+int mrw_model_true_window(int ch, int step, int unit, int vref, int *lo, int *hi);
+
+/* OSCILLATOR CONVERSION */
+int mrw_model_osc_desired(int k, int count, int base_word, int window, int *desired);
+int mrw_model_osc_lane_step(int desired, int ofs_word);
 
 /* GATE STEP */
 int mrw_model_gate_probe_writes(int lanes, int uniform, int mask, const int *pos, int *slot,
                                 int *mode, int *data);
 int mrw_model_gate_final_writes(int lanes, int found, const int *center, const int *dflt,
                                 int *slot, int *data);
-int mrw_model_rdqcal_expected(int lo, int hi, int inv, int beat, int dq);
 double mrw_model_true_center(int lo_lin, int hi_lin);
 
 #ifdef __cplusplus

@@ -20,10 +20,65 @@ import "DPI-C" function void mrw_model_eye_begin(input int units, input int unit
                                                  input int range_start_word, input int coarse_step,
                                                  input int points, input int min_run,
                                                  input int passes);
+import "DPI-C" function void mrw_model_eye_begin_rescan(input int units, input int unit_en,
+                                                        input int range_start_word,
+                                                        input int coarse_step, input int points,
+                                                        input int min_run, input int passes,
+                                                        input int rescan);
 import "DPI-C" function int mrw_model_eye_next(output int pos[32], output int mask,
                                                output int uniform);
 import "DPI-C" function void mrw_model_eye_command(input int pass_mask);
 import "DPI-C" function int mrw_model_eye_result(output int center[32]);
+import "DPI-C" function int mrw_model_eye_edges(output int left[32], output int right[32]);
+import "DPI-C" function int mrw_model_eye_pass_index();
+
+// VREF GRID
+import "DPI-C" function void mrw_model_vref_begin(input int lanes, input int per_lane,
+                                                  input int start, input int step,
+                                                  input int points, input int dflt[4]);
+import "DPI-C" function int mrw_model_vref_next(output int code[4], output int group_mask,
+                                                output int uniform, output int unit_en,
+                                                output int halve);
+import "DPI-C" function void mrw_model_vref_point(input int found, input int left[32],
+                                                  input int right[32]);
+import "DPI-C" function int mrw_model_vref_result(output int code[4]);
+
+// FIFO DATA
+import "DPI-C" function int mrw_model_fifo_bit(input int pattern, input int dq, input int transfer);
+import "DPI-C" function void mrw_model_fifo_beat(input int pattern, input int lanes, input int pass,
+                                                 input int beat, output int data[8]);
+import "DPI-C" function int mrw_model_cbt_opcode(input int pass);
+import "DPI-C" function int mrw_model_rdqcal_expected(input int lo, input int hi, input int inv,
+                                                      input int beat, input int dq);
+
+// TRAINING JOB
+// Event types: 0 end, 1 trim write, 2 command beat, 3 result wanted, 4 step end.
+// ev[0] channel, ev[1] step, ev[2] mode, op or result kind, ev[3] slot or MR address,
+// ev[4] data, opcode or error bits, ev[5] last, ev[6] least gap, ev[7] pass index.
+import "DPI-C" function void mrw_model_job_begin(input int fsp, input int cfg[12],
+                                                 input int mrt[32], input int dflt[11]);
+import "DPI-C" function void mrw_model_job_begin_regs(input int fsp);
+import "DPI-C" function int mrw_model_job_next(output int ev[8], output int data[8]);
+import "DPI-C" function void mrw_model_job_result(input int value);
+import "DPI-C" function int mrw_model_job_word(input int ch, input int slot);
+import "DPI-C" function int mrw_model_job_step_err();
+import "DPI-C" function int mrw_model_job_sp_valid();
+import "DPI-C" function int mrw_model_job_train_status();
+
+// CHANNEL GEOMETRY AND TRUE CENTRES
+import "DPI-C" function void mrw_model_chan_reset();
+import "DPI-C" function void mrw_model_chan_set(input int ch, input int param, input int index,
+                                                input int value);
+import "DPI-C" function int mrw_model_true_centers(input int ch, input int step, input int vref,
+                                                   output real center[32]);
+import "DPI-C" function int mrw_model_true_window(input int ch, input int step, input int unit,
+                                                  input int vref, output int lo, output int hi);
+
+// OSCILLATOR CONVERSION
+import "DPI-C" function int mrw_model_osc_desired(input int k, input int count,
+                                                  input int base_word, input int window,
+                                                  output int desired);
+import "DPI-C" function int mrw_model_osc_lane_step(input int desired, input int ofs_word);
 
 // GATE STEP
 import "DPI-C" function int mrw_model_gate_probe_writes(input int lanes, input int uniform,
@@ -33,8 +88,6 @@ import "DPI-C" function int mrw_model_gate_probe_writes(input int lanes, input i
 import "DPI-C" function int mrw_model_gate_final_writes(input int lanes, input int found,
                                                         input int center[32], input int dflt[32],
                                                         output int slot[32], output int data[32]);
-import "DPI-C" function int mrw_model_rdqcal_expected(input int lo, input int hi, input int inv,
-                                                      input int beat, input int dq);
 import "DPI-C" function real mrw_model_true_center(input int lo_lin, input int hi_lin);
 
 `endif
