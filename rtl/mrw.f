@@ -15,6 +15,7 @@ rtl/mrw_pattern.sv
 rtl/mrw_eye_search.sv
 rtl/mrw_vref_search.sv
 rtl/mrw_train_seq.sv
+rtl/mrw_osc_div.sv
 rtl/mrw_drift_track.sv
 rtl/mrw_train_engine.sv
 rtl/mrw_lockstep.sv

@@ -1,4 +1,4 @@
-// Read-gate drift tracking from the gate monitor's early and late samples.
+// Oscillator and read-gate drift tracking with whole-lane steps inside update windows.
 module mrw_drift_track
   import mrw_pkg::*;
 #(
@@ -8,25 +8,23 @@ module mrw_drift_track
     input logic clk,
     input logic rst_n,
 
-    input logic                           safe_eng_abort,
-    input logic                           dfi_eng_hs_busy,
-    input logic     [         NUM_CH-1:0] dfi_eng_win_grant,
+    input logic                               safe_eng_abort,
+    input logic                               dfi_eng_hs_busy,
+    input logic     [             NUM_CH-1:0] dfi_eng_win_grant,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only GATE_TRACK_EN is used until oscillator tracking is built
-    input fsp_cfg_t                       regs_eng_cfg,
+    // Training fields of the configuration are the sequencer's
+    input fsp_cfg_t                           regs_eng_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NUM_CH*LANES_PER_CH-1:0] phy_gate_early,
     input logic     [NUM_CH*LANES_PER_CH-1:0] phy_gate_late,
 
     // OSCILLATOR MEASUREMENT BY THE SEQUENCER
-    output logic                                drift_seq_osc_req,
-    output logic       [CH_W-1:0]               drift_seq_osc_ch,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                seq_drift_osc_done,
-    input  logic       [OSC_COUNT_W-1:0]        seq_drift_osc_count,
-    input  trim_data_t                          seq_drift_osc_base,
-    input  trim_data_t [LANES_PER_CH-1:0]       seq_drift_osc_ofs,
-    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          drift_seq_osc_req,
+    output logic       [        CH_W-1:0] drift_seq_osc_ch,
+    input  logic                          seq_drift_osc_done,
+    input  logic       [ OSC_COUNT_W-1:0] seq_drift_osc_count,
+    input  trim_data_t                    seq_drift_osc_base,
+    input  trim_data_t [LANES_PER_CH-1:0] seq_drift_osc_ofs,
 
     output trim_delta_t              eng_drv_delta,
     output logic        [NUM_CH-1:0] eng_dfi_step_pending,
@@ -36,11 +34,16 @@ module mrw_drift_track
 );
 
   localparam int unsigned NUM_LANES = NUM_CH * LANES_PER_CH;
+  localparam int unsigned LANE_IDX_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  // ---------------------------------------------------------------------
+  // GATE TRACKING
+  // ---------------------------------------------------------------------
   localparam int GATE_VOTE_LIMIT = 8;  // net late-minus-early samples for one step
   localparam int unsigned GATE_SETTLE_CYCLES = 64;  // votes held cleared after a step
   localparam int unsigned VOTE_W = $clog2(GATE_VOTE_LIMIT) + 2;
   localparam int unsigned SETTLE_W = $clog2(GATE_SETTLE_CYCLES + 1);
-  localparam int unsigned LANE_IDX_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
 
   typedef struct packed {
     logic signed [VOTE_W-1:0] vote;
@@ -52,46 +55,22 @@ module mrw_drift_track
   gate_lane_t [NUM_LANES-1:0] lane_q;
   gate_lane_t [NUM_LANES-1:0] lane_d;
 
-  logic tracking;
-  logic [NUM_LANES-1:0] lane_ready;
-  logic [NUM_LANES-1:0] lane_applied;
-  logic [LANE_IDX_W-1:0] pick;
-  logic pick_valid;
+  logic gate_run;
+  logic osc_run;
+  logic [NUM_LANES-1:0] gate_applied;
+  logic [NUM_LANES-1:0] write_applied;
 
-  assign tracking = regs_eng_cfg.gate_track_en && !dfi_eng_hs_busy && !safe_eng_abort;
+  assign gate_run = regs_eng_cfg.gate_track_en && !dfi_eng_hs_busy && !safe_eng_abort;
+  assign osc_run  = regs_eng_cfg.track_en && !dfi_eng_hs_busy && !safe_eng_abort;
 
-  // LANES WITH A STEP AND AN OPEN WINDOW
-  always_comb begin
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      for (int lane = 0; lane < LANES_PER_CH; lane++) begin
-        lane_ready[ch*LANES_PER_CH+lane] = lane_q[ch*LANES_PER_CH+lane].pending &&
-                                           dfi_eng_win_grant[ch];
-      end
-    end
-  end
-
-  // ONE LANE A CYCLE, LOWEST FIRST
-  always_comb begin
-    pick = '0;
-    pick_valid = 1'b0;
-    for (int idx = NUM_LANES - 1; idx >= 0; idx--) begin
-      if (lane_ready[idx]) begin
-        pick = LANE_IDX_W'(idx);
-        pick_valid = tracking;
-      end
-    end
-    lane_applied = '0;
-    lane_applied[pick] = pick_valid;
-  end
-
-  // VOTES AND PENDING STEPS
+  // VOTES AND PENDING GATE STEPS
   always_comb begin
     for (int idx = 0; idx < NUM_LANES; idx++) begin
       lane_d[idx] = lane_q[idx];
-      if (!tracking) begin
+      if (!gate_run) begin
         lane_d[idx] = '0;
       end else if (lane_q[idx].pending) begin
-        if (lane_applied[idx]) begin
+        if (gate_applied[idx]) begin
           lane_d[idx].pending = 1'b0;
           lane_d[idx].later   = 1'b0;
           lane_d[idx].settle  = SETTLE_W'(GATE_SETTLE_CYCLES);
@@ -124,40 +103,370 @@ module mrw_drift_track
     end
   end
 
-  // OUTPUTS
+  // ---------------------------------------------------------------------
+  // OSCILLATOR TRACKING
+  // ---------------------------------------------------------------------
+  localparam int unsigned UPD_CNT_W = 12;
+  localparam int unsigned GRANT_WAIT_W = UPD_CNT_W + 1;
+  localparam int unsigned DIFF_W = OSC_EST_W + 1;
+  localparam int unsigned DESIRED_W = DIFF_W - OSC_FRAC_W;
+  localparam int unsigned STEP_CALC_W = DESIRED_W + 1;
+  localparam int unsigned STEP_W = $bits(eng_drv_delta.step);
+  localparam logic signed [DIFF_W-1:0] ROUND_HALF = DIFF_W'(1) << (OSC_FRAC_W - 1);
+  localparam logic signed [STEP_CALC_W-1:0] STEP_HIGH = STEP_CALC_W'(DRIFT_STEP_MAX);
+  localparam logic signed [STEP_CALC_W-1:0] STEP_LOW = -STEP_HIGH;
+
+  typedef enum logic [2:0] {
+    SVC_IDLE    = 3'd0,
+    SVC_REQ     = 3'd1,  // phyupd requested, waiting for the window
+    SVC_MEASURE = 3'd2,  // sequencer reads the oscillator
+    SVC_DIVIDE  = 3'd3,
+    SVC_ROUND   = 3'd4,
+    SVC_STEP    = 3'd5,
+    SVC_APPLY   = 3'd6   // write steps wait for the window
+  } svc_state_e;
+
+  typedef struct packed {
+    svc_state_e                    state;
+    logic [CH_W-1:0]               ch;
+    logic [NUM_CH-1:0]             due;
+    logic [15:0]                   interval;
+    logic [GRANT_WAIT_W-1:0]       grant_wait;  // service cycles without a window
+    logic [NUM_CH-1:0]             phyupd_req;
+    logic                          osc_req;
+    logic                          reject;
+    trim_data_t [LANES_PER_CH-1:0] applied;     // WR_OFS words at the read
+    logic signed [DIFF_W-1:0]      diff;
+    logic signed [DESIRED_W-1:0]   desired;
+  } osc_state_t;
+
+  typedef struct packed {
+    logic              pending;
+    logic [STEP_W-1:0] step;
+  } write_lane_t;
+
+  // Every channel is due while tracking is off, so a run starts by measuring all.
+  localparam osc_state_t OSC_IDLE_STATE = '{state: SVC_IDLE, due: '1, default: '0};
+
+  osc_state_t osc_q;
+  osc_state_t osc_d;
+  write_lane_t [NUM_LANES-1:0] write_q;
+  write_lane_t [NUM_LANES-1:0] write_d;
+
+  logic [CH_IDX_W-1:0] svc_ch;
+  logic svc_grant;
+  logic grant_lost;
+  logic [15:0] interval_len;
+  logic interval_end;
+  logic [UPD_CNT_W:0] grant_limit;
+  logic [CH_IDX_W-1:0] due_pick;
+  logic count_reject;
+  logic [OSC_COUNT_W-1:0] count_distance;
+  logic [NUM_LANES-1:0] svc_lanes;
+  logic svc_write_pending;
+
+  logic div_start;
+  logic div_clear;
+  logic div_now_done;
+  logic [OSC_EST_W-1:0] est_now;
+  logic [OSC_EST_W-1:0] est_base;
+  logic [15:0] div_now_signature;
+  logic [15:0] div_base_signature;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Both dividers start together and finish together
+  logic div_base_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign svc_ch = CH_IDX_W'(osc_q.ch);
+  assign svc_grant = dfi_eng_win_grant[svc_ch];
+  assign grant_lost = !svc_grant && ({1'b0, osc_q.grant_wait} >= {1'b0, grant_limit});
+  assign interval_len = (regs_eng_cfg.track_interval == '0) ? 16'd1 : regs_eng_cfg.track_interval;
+  assign interval_end = ({1'b0, osc_q.interval} + 17'd1) >= {1'b0, interval_len};
+
+  // The DFI unit withdraws its request after max(TPHYUPD_RESP, 1) cycles
+  // without ack, so a service gives up one cycle later than that.
+  assign grant_limit = ((regs_eng_cfg.tphyupd_resp == '0) ? (UPD_CNT_W + 1)'(1) :
+                        {1'b0, regs_eng_cfg.tphyupd_resp}) + (UPD_CNT_W + 1)'(1);
+
+  // LOWEST DUE CHANNEL
   always_comb begin
-    eng_drv_delta = '0;
-    eng_drv_delta.valid = pick_valid;
-    eng_drv_delta.gate = pick_valid;
+    due_pick = '0;
+    for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
+      if (osc_q.due[ch]) due_pick = CH_IDX_W'(ch);
+    end
+  end
+
+  // PLAUSIBILITY OF THE COUNT
+  always_comb begin
+    if (seq_drift_osc_count >= seq_drift_osc_base[OSC_COUNT_W-1:0]) begin
+      count_distance = seq_drift_osc_count - seq_drift_osc_base[OSC_COUNT_W-1:0];
+    end else begin
+      count_distance = seq_drift_osc_base[OSC_COUNT_W-1:0] - seq_drift_osc_count;
+    end
+    count_reject = !seq_drift_osc_base[TRIM_DATA_W-1] || (seq_drift_osc_count == '0) ||
+                   (seq_drift_osc_base[OSC_COUNT_W-1:0] == '0) ||
+                   (count_distance > regs_eng_cfg.osc_window);
+  end
+
+  // LANES OF THE CHANNEL IN SERVICE
+  always_comb begin
+    svc_lanes = '0;
+    svc_write_pending = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      eng_dfi_step_pending[ch] = 1'b0;
       for (int lane = 0; lane < LANES_PER_CH; lane++) begin
-        eng_dfi_step_pending[ch] |= lane_q[ch*LANES_PER_CH+lane].pending && !safe_eng_abort;
-        if (pick_valid && (pick == LANE_IDX_W'(ch * LANES_PER_CH + lane))) begin
-          eng_drv_delta.ch   = CH_W'(ch);
-          eng_drv_delta.lane = LANE_W'(lane);
-          eng_drv_delta.step = lane_q[ch*LANES_PER_CH+lane].later ? 4'sd1 : -4'sd1;
+        if (svc_ch == CH_IDX_W'(ch)) begin
+          svc_lanes[ch*LANES_PER_CH+lane] = 1'b1;
+          svc_write_pending |= write_q[ch*LANES_PER_CH+lane].pending;
         end
       end
     end
   end
 
-  assign eng_dfi_phyupd_req = '0;
-  assign drift_seq_osc_req = 1'b0;
-  assign drift_seq_osc_ch = '0;
-  assign drift_eng_osc_reject = 1'b0;
+  // SERVICE OF ONE CHANNEL
+  always_comb begin
+    osc_d = osc_q;
+    osc_d.reject = 1'b0;
+    div_start = 1'b0;
+
+    if (osc_q.state != SVC_IDLE) begin
+      if (svc_grant) begin
+        osc_d.grant_wait = '0;
+      end else if (!grant_lost) begin
+        osc_d.grant_wait = osc_q.grant_wait + 1'b1;
+      end
+    end
+
+    unique case (osc_q.state)
+      SVC_IDLE: begin
+        if (osc_q.due != '0) begin
+          osc_d.ch                   = CH_W'(due_pick);
+          osc_d.due[due_pick]        = 1'b0;
+          osc_d.phyupd_req[due_pick] = 1'b1;
+          osc_d.grant_wait           = '0;
+          osc_d.state                = SVC_REQ;
+        end
+      end
+
+      SVC_REQ: begin
+        if (svc_grant) begin
+          osc_d.osc_req = 1'b1;
+          osc_d.state   = SVC_MEASURE;
+        end else if (grant_lost) begin
+          osc_d.phyupd_req = '0;
+          osc_d.state      = SVC_IDLE;
+        end
+      end
+
+      // A done that meets a lost window is still taken.
+      SVC_MEASURE: begin
+        if (seq_drift_osc_done) begin
+          osc_d.osc_req = 1'b0;
+          osc_d.applied = seq_drift_osc_ofs;
+          if (count_reject) begin
+            osc_d.reject     = 1'b1;
+            osc_d.phyupd_req = '0;
+            osc_d.state      = SVC_IDLE;
+          end else begin
+            div_start   = 1'b1;
+            osc_d.state = SVC_DIVIDE;
+          end
+        end else if (grant_lost) begin
+          osc_d.osc_req    = 1'b0;
+          osc_d.phyupd_req = '0;
+          osc_d.state      = SVC_IDLE;
+        end
+      end
+
+      SVC_DIVIDE: begin
+        if (div_now_done) begin
+          osc_d.diff  = $signed({1'b0, est_now}) - $signed({1'b0, est_base});
+          osc_d.state = SVC_ROUND;
+        end
+      end
+
+      SVC_ROUND: begin
+        osc_d.desired = DESIRED_W'((osc_q.diff + ROUND_HALF) >>> OSC_FRAC_W);
+        osc_d.state   = SVC_STEP;
+      end
+
+      SVC_STEP: begin
+        osc_d.state = SVC_APPLY;
+      end
+
+      SVC_APPLY: begin
+        if (!svc_write_pending || grant_lost) begin
+          osc_d.phyupd_req = '0;
+          osc_d.state      = SVC_IDLE;
+        end
+      end
+
+      default: osc_d.state = SVC_IDLE;
+    endcase
+
+    // INTERVAL TIMER
+    if (interval_end) begin
+      osc_d.interval = '0;
+      osc_d.due      = '1;
+    end else begin
+      osc_d.interval = osc_q.interval + 1'b1;
+    end
+
+    if (!osc_run) begin
+      osc_d = OSC_IDLE_STATE;
+    end
+  end
+
+  // WRITE STEPS
+  always_comb begin
+    for (int idx = 0; idx < NUM_LANES; idx++) begin
+      logic signed [STEP_CALC_W-1:0] offset_error;
+      write_d[idx] = write_q[idx];
+      offset_error = STEP_CALC_W'(osc_q.desired) -
+          STEP_CALC_W'($signed(osc_q.applied[idx%LANES_PER_CH]));
+
+      if (write_applied[idx]) begin
+        write_d[idx] = '0;
+      end
+
+      if (svc_lanes[idx] && (osc_q.state == SVC_REQ) && svc_grant) begin
+        write_d[idx] = '0;
+      end
+
+      if (svc_lanes[idx] && (osc_q.state == SVC_STEP)) begin
+        if (offset_error > STEP_HIGH) begin
+          write_d[idx].step = STEP_W'(STEP_HIGH);
+        end else if (offset_error < STEP_LOW) begin
+          write_d[idx].step = STEP_W'(STEP_LOW);
+        end else begin
+          write_d[idx].step = STEP_W'(offset_error);
+        end
+        write_d[idx].pending = (offset_error != '0);
+      end
+
+      if (!osc_run) begin
+        write_d[idx] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      osc_q   <= OSC_IDLE_STATE;
+      write_q <= '0;
+    end else if (safe_eng_abort) begin
+      osc_q   <= OSC_IDLE_STATE;
+      write_q <= '0;
+    end else begin
+      osc_q   <= osc_d;
+      write_q <= write_d;
+    end
+  end
+
+  // ESTIMATES AT THE COUNT AND AT THE BASELINE
+  assign div_clear = !osc_run;
+
+  mrw_osc_div u_div_now (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .drift_div_clear    (div_clear),
+      .drift_div_start    (div_start),
+      .drift_div_dividend (regs_eng_cfg.osc_k),
+      .drift_div_divisor  (seq_drift_osc_count),
+      .div_drift_done     (div_now_done),
+      .div_drift_quotient (est_now),
+      .div_drift_signature(div_now_signature)
+  );
+
+  mrw_osc_div u_div_base (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .drift_div_clear    (div_clear),
+      .drift_div_start    (div_start),
+      .drift_div_dividend (regs_eng_cfg.osc_k),
+      .drift_div_divisor  (seq_drift_osc_base[OSC_COUNT_W-1:0]),
+      .div_drift_done     (div_base_done),
+      .div_drift_quotient (est_base),
+      .div_drift_signature(div_base_signature)
+  );
+
+  // ---------------------------------------------------------------------
+  // LANE OPERATIONS
+  // ---------------------------------------------------------------------
+  // Candidates in priority order: lane by lane over the channels, the gate
+  // step of a lane ahead of its write step.
+  logic [2*NUM_LANES-1:0] candidate;
+  logic [LANE_IDX_W:0] pick;
+  logic pick_valid;
+  logic [LANE_IDX_W-1:0] pick_lane;
+  logic pick_gate;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+        candidate[2*(ch*LANES_PER_CH+lane)] = lane_q[ch*LANES_PER_CH+lane].pending &&
+                                              dfi_eng_win_grant[ch] && gate_run;
+        candidate[2*(ch*LANES_PER_CH+lane)+1] = write_q[ch*LANES_PER_CH+lane].pending &&
+                                                dfi_eng_win_grant[ch] && osc_run;
+      end
+    end
+  end
+
+  always_comb begin
+    pick = '0;
+    pick_valid = 1'b0;
+    for (int idx = 2 * NUM_LANES - 1; idx >= 0; idx--) begin
+      if (candidate[idx]) begin
+        pick = (LANE_IDX_W + 1)'(idx);
+        pick_valid = 1'b1;
+      end
+    end
+    pick_lane = pick[LANE_IDX_W:1];
+    pick_gate = !pick[0];
+    gate_applied = '0;
+    write_applied = '0;
+    gate_applied[pick_lane] = pick_valid && pick_gate;
+    write_applied[pick_lane] = pick_valid && !pick_gate;
+  end
+
+  // OUTPUTS
+  always_comb begin
+    eng_drv_delta = '0;
+    eng_drv_delta.valid = pick_valid;
+    eng_drv_delta.gate = pick_valid && pick_gate;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      eng_dfi_step_pending[ch] = 1'b0;
+      for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+        eng_dfi_step_pending[ch] |= (lane_q[ch*LANES_PER_CH+lane].pending ||
+                                     write_q[ch*LANES_PER_CH+lane].pending) && !safe_eng_abort;
+        if (pick_valid && (pick_lane == LANE_IDX_W'(ch * LANES_PER_CH + lane))) begin
+          eng_drv_delta.ch   = CH_W'(ch);
+          eng_drv_delta.lane = LANE_W'(lane);
+          if (pick_gate) begin
+            eng_drv_delta.step = lane_q[ch*LANES_PER_CH+lane].later ? 4'sd1 : -4'sd1;
+          end else begin
+            eng_drv_delta.step = write_q[ch*LANES_PER_CH+lane].step;
+          end
+        end
+      end
+    end
+  end
+
+  assign eng_dfi_phyupd_req   = osc_q.phyupd_req;
+  assign drift_seq_osc_req    = osc_q.osc_req;
+  assign drift_seq_osc_ch     = osc_q.ch;
+  assign drift_eng_osc_reject = osc_q.reject;
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;
-  localparam int unsigned STATE_W = NUM_LANES * $bits(gate_lane_t);
+  localparam int unsigned STATE_W = $bits(lane_q) + $bits(osc_q) + $bits(write_q);
   localparam int unsigned SIG_CHUNKS = (STATE_W + SIG_W - 1) / SIG_W;
 
   logic [SIG_CHUNKS*SIG_W-1:0] state_bits;
 
-  assign state_bits = (SIG_CHUNKS * SIG_W)'(lane_q);
+  assign state_bits = (SIG_CHUNKS * SIG_W)'({lane_q, osc_q, write_q});
 
   always_comb begin
-    drift_eng_signature = '0;
+    drift_eng_signature = div_now_signature ^ div_base_signature;
     for (int chunk = 0; chunk < SIG_CHUNKS; chunk++) begin
       drift_eng_signature ^= state_bits[chunk*SIG_W+:SIG_W];
     end
