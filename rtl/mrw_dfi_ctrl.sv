@@ -500,6 +500,8 @@ module mrw_dfi_ctrl
   logic [NUM_CH-1:0][UPD_CNT_W-1:0] phyupd_count_q;
   logic [NUM_CH-1:0][UPD_CNT_W-1:0] phyupd_count_d;
   logic [NUM_CH-1:0]                phyupd_expired;
+  logic [NUM_CH-1:0]                phyupd_unreported_q;  // timed out, not yet pulsed
+  logic [NUM_CH-1:0]                phyupd_unreported_d;
   logic                             phyupd_timeout_q;
   logic                             phyupd_timeout_d;
   logic [NUM_CH-1:0]                ctrlupd_ack_q;
@@ -514,13 +516,13 @@ module mrw_dfi_ctrl
   assign window_allowed = (hs_state_q == HS_IDLE) && !dfi_init_start && !safe_fault && active_valid;
 
   always_comb begin
-    phyupd_req_d     = phyupd_req_q;
-    phyupd_blocked_d = phyupd_blocked_q;
-    phyupd_count_d   = phyupd_count_q;
-    phyupd_timeout_d = 1'b0;
-    ctrlupd_ack_d    = ctrlupd_ack_q;
-    ctrlupd_used_d   = ctrlupd_used_q;
-    ctrlupd_count_d  = ctrlupd_count_q;
+    phyupd_req_d        = phyupd_req_q;
+    phyupd_blocked_d    = phyupd_blocked_q;
+    phyupd_count_d      = phyupd_count_q;
+    phyupd_unreported_d = phyupd_unreported_q;
+    ctrlupd_ack_d       = ctrlupd_ack_q;
+    ctrlupd_used_d      = ctrlupd_used_q;
+    ctrlupd_count_d     = ctrlupd_count_q;
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       phyupd_expired[ch]  = ({1'b0, phyupd_count_q[ch]} + 13'd1) >= {1'b0, regs_dfi_tphyupd_resp};
@@ -540,9 +542,9 @@ module mrw_dfi_ctrl
       end else if (dfi_phyupd_ack[ch]) begin
         phyupd_count_d[ch] = '0;
       end else if (phyupd_expired[ch]) begin
-        phyupd_req_d[ch]     = 1'b0;
-        phyupd_blocked_d[ch] = 1'b1;
-        phyupd_timeout_d     = 1'b1;
+        phyupd_req_d[ch]        = 1'b0;
+        phyupd_blocked_d[ch]    = 1'b1;
+        phyupd_unreported_d[ch] = 1'b1;
       end else begin
         phyupd_count_d[ch] = phyupd_count_q[ch] + UPD_CNT_W'(1);
       end
@@ -565,25 +567,36 @@ module mrw_dfi_ctrl
         ctrlupd_count_d[ch] = ctrlupd_count_q[ch] + UPD_CNT_W'(1);
       end
     end
+
+    // One time-out is reported a cycle, lowest channel first, so each one counts.
+    phyupd_timeout_d = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (phyupd_unreported_d[ch] && !phyupd_timeout_d) begin
+        phyupd_unreported_d[ch] = 1'b0;
+        phyupd_timeout_d        = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phyupd_req_q     <= '0;
-      phyupd_blocked_q <= '0;
-      phyupd_count_q   <= '0;
-      phyupd_timeout_q <= 1'b0;
-      ctrlupd_ack_q    <= '0;
-      ctrlupd_used_q   <= '0;
-      ctrlupd_count_q  <= '0;
+      phyupd_req_q        <= '0;
+      phyupd_blocked_q    <= '0;
+      phyupd_count_q      <= '0;
+      phyupd_unreported_q <= '0;
+      phyupd_timeout_q    <= 1'b0;
+      ctrlupd_ack_q       <= '0;
+      ctrlupd_used_q      <= '0;
+      ctrlupd_count_q     <= '0;
     end else begin
-      phyupd_req_q     <= phyupd_req_d;
-      phyupd_blocked_q <= phyupd_blocked_d;
-      phyupd_count_q   <= phyupd_count_d;
-      phyupd_timeout_q <= phyupd_timeout_d;
-      ctrlupd_ack_q    <= ctrlupd_ack_d;
-      ctrlupd_used_q   <= ctrlupd_used_d;
-      ctrlupd_count_q  <= ctrlupd_count_d;
+      phyupd_req_q        <= phyupd_req_d;
+      phyupd_blocked_q    <= phyupd_blocked_d;
+      phyupd_count_q      <= phyupd_count_d;
+      phyupd_unreported_q <= phyupd_unreported_d;
+      phyupd_timeout_q    <= phyupd_timeout_d;
+      ctrlupd_ack_q       <= ctrlupd_ack_d;
+      ctrlupd_used_q      <= ctrlupd_used_d;
+      ctrlupd_count_q     <= ctrlupd_count_d;
     end
   end
 
