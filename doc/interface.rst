@@ -127,18 +127,37 @@ The block counts, per channel, the responses it is owed: one for every
 command with response beats that was taken, minus one for every beat with
 ``cmd_rsp_last``. When a training or restore job is stopped by a step
 limit, or the engines are stopped by safe-state entry, every response owed
-at that moment becomes stale. Stale responses are consumed and discarded,
-so no engine sees them. While a channel has a stale response, no command of
-that channel is offered. If the stale responses of a channel have not all
-arrived within ``STEP_LIMIT`` cycles of the stop, the rest are given up
-(the stale count is cleared) and ``TRAIN_STATUS.timeout`` is set with that
-channel. A beat of a channel that is owed nothing is dropped and sets
-``IRQ_STATUS.RSP_ERR``. A response is judged by its first beat, and its
-later beats follow that judgement.
+at that moment becomes stale, a response whose first beat has already
+arrived included. A command taken while the fault is latched, and the
+command that a step-limit stop leaves on offer, are owed a stale response
+at once, because no engine waits for it. Stale responses are consumed and
+discarded, so no engine sees them.
+
+A response is judged by its first beat, and its later beats follow that
+judgement. It is stale while its channel has a stale response, it goes to
+the engines while the channel is owed a response, and otherwise it is
+dropped and sets ``IRQ_STATUS.RSP_ERR``. A beat with ``cmd_rsp_ch`` at or
+above ``NUM_CH`` is always dropped in this way.
+
+While a channel has a stale response, no command of that channel is
+offered, and such a command waits inside the block. A command that was
+already on offer when the responses of its channel turned stale stays on
+offer until it is taken, as the valid and ready rule requires. The time a
+command waits inside the block does not count towards the ``STEP_LIMIT``
+of a recovery command.
+
+If stale responses are left ``STEP_LIMIT`` cycles after a response last
+turned stale, the rest are given up: every stale count is cleared, and
+``TRAIN_STATUS.timeout`` is set with the lowest channel that still had one.
+For a stop in cycle ``t`` with no later stale response, a stale response
+must begin by cycle ``t + STEP_LIMIT - 1``. A ``STEP_LIMIT`` of 0 acts as 1.
+A beat that arrives after the give-up is judged by the counts as they are.
 
 A FIFO_WR is never left unfinished on the port. If the engines are stopped
 after its first beat was taken, the block offers the second beat, with zero
-data and ``cmd_req_last`` set, before any other command.
+data and ``cmd_req_last`` set, before any other command. A second beat that
+was already on offer stays on offer instead. Like any command, it waits
+while its channel has a stale response.
 
 Beat layout. Bit ``dq * 8 + t`` of a beat is transfer ``t`` (0 to 7) of DQ
 ``dq`` of the channel, where ``dq = lane * 8 + bit``. In a two-beat burst,
