@@ -39,6 +39,13 @@ module mrw_dfi_chk
     input logic [    FSP_W-1:0] dfi_regs_active_fsp,
     input logic                 safe_fault,
     input logic                 safe_drv_load_dflt,
+    input logic                 track_en,
+    input trim_delta_t          eng_drv_delta,
+
+    // COMMAND PORT
+    input logic            cmd_req_valid,
+    input logic            cmd_req_ready,
+    input logic [CH_W-1:0] cmd_req_ch,
 
     // TRIM BUS
     input logic [NUM_CH-1:0][            15:0]             trim_ca_dly,
@@ -227,6 +234,105 @@ module mrw_dfi_chk
     else $error("window of channel %0d open during a handshake", ch);
   end
 
+  // DRIFT TRACKING
+  // The tracker registers its request from TRACK_EN and the DFI unit registers it again.
+  logic [1:0] track_en_q;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      track_en_q <= '0;
+    end else begin
+      track_en_q <= {track_en_q[0], track_en};
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_track
+    a_phyupd_needs_track_en :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        dfi_phyupd_req[ch] |-> track_en_q[1])
+    else $error("phyupd_req of channel %0d high without CTRL.TRACK_EN", ch);
+  end
+
+  // Lane operations
+  logic signed [3:0] delta_step;
+
+  assign delta_step = signed'(eng_drv_delta.step);
+
+  a_delta_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      eng_drv_delta.valid |-> eng_drv_delta.ch < NUM_CH && dfi_drv_win_open[eng_drv_delta.ch])
+  else $error("lane operation on channel %0d outside its window", eng_drv_delta.ch);
+
+  a_delta_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      eng_drv_delta.valid |-> delta_step != 0 && delta_step >= -4 && delta_step <= 4 &&
+      (!eng_drv_delta.gate || delta_step == 1 || delta_step == -1))
+  else $error("lane operation with step %0d (gate %0b)", delta_step, eng_drv_delta.gate);
+
+  // Outside a handshake the only commands are oscillator reads, each first
+  // offered while its channel's window is open.
+  logic cmd_held_q;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      cmd_held_q <= 1'b0;
+    end else begin
+      cmd_held_q <= cmd_req_valid && !cmd_req_ready;
+    end
+  end
+
+  a_tracking_command_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      cmd_req_valid && !cmd_held_q && !dfi_eng_hs_busy && dfi_init_complete |->
+      dfi_drv_win_open[cmd_req_ch])
+  else $error("command of channel %0d first offered outside a handshake and its window", cmd_req_ch);
+
+  // Every time-out is reported once
+  logic [NUM_CH-1:0] timeout_seen;
+  logic [$clog2(NUM_CH+1):0] timeout_owed_q;
+  logic [$clog2(NUM_CH+1):0] timeout_owed_d;
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_timeout
+    logic kept_q;  // request high, still wanted and allowed, not acknowledged
+
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        kept_q <= 1'b0;
+      end else begin
+        kept_q <= dfi_phyupd_req[ch] && !dfi_phyupd_ack[ch] && eng_dfi_phyupd_req[ch] &&
+            !dfi_init_start && !dfi_eng_hs_busy && !safe_fault && active_valid;
+      end
+    end
+
+    assign timeout_seen[ch] = kept_q && !dfi_phyupd_req[ch];
+  end
+
+  always_comb begin
+    timeout_owed_d = timeout_owed_q;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      timeout_owed_d = timeout_owed_d + ($bits(timeout_owed_d))'(timeout_seen[ch]);
+    end
+    timeout_owed_d = timeout_owed_d - ($bits(timeout_owed_d))'(dfi_regs_phyupd_timeout);
+  end
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      timeout_owed_q <= '0;
+    end else begin
+      timeout_owed_q <= timeout_owed_d;
+    end
+  end
+
+  a_timeout_reported_once :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      !dfi_regs_phyupd_timeout || (timeout_owed_q != '0) || (timeout_seen != '0))
+  else $error("phyupd time-out reported without a withdrawn request");
+
+  a_timeout_reported_soon :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      timeout_owed_q <= ($bits(timeout_owed_q))'(NUM_CH))
+  else $error("%0d phyupd time-outs not reported", timeout_owed_q);
+
   // TRIM CHANGES
   logic [NUM_CH-1:0][TRIM_LAG-1:0] allowed_history_q;
   logic [NUM_CH-1:0]               allowed_now;
@@ -318,6 +424,11 @@ bind mrw_top mrw_dfi_chk #(
     .dfi_regs_active_fsp    (dfi_regs_active_fsp),
     .safe_fault             (safe_fault),
     .safe_drv_load_dflt     (safe_drv_load_dflt),
+    .track_en               (regs_eng_cfg.track_en),
+    .eng_drv_delta          (eng_drv_delta),
+    .cmd_req_valid          (cmd_req_valid),
+    .cmd_req_ready          (cmd_req_ready),
+    .cmd_req_ch             (cmd_req_ch),
     .trim_ca_dly            (trim_ca_dly),
     .trim_wl_dqs            (trim_wl_dqs),
     .trim_gate              (trim_gate),

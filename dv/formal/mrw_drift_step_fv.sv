@@ -1,4 +1,4 @@
-// Drift and gate steps leave the tracker within four taps.
+// Drift and gate steps leave the tracker within four taps, and only into an open window.
 module mrw_drift_step_fv
   import mrw_pkg::*;
 #(
@@ -14,7 +14,12 @@ module mrw_drift_step_fv
     input logic     [NUM_CH-1:0] dfi_eng_win_grant,
     input fsp_cfg_t              regs_eng_cfg,
     input logic     [ LANES-1:0] phy_gate_early,
-    input logic     [ LANES-1:0] phy_gate_late
+    input logic     [ LANES-1:0] phy_gate_late,
+
+    input logic                          seq_drift_osc_done,
+    input logic       [ OSC_COUNT_W-1:0] seq_drift_osc_count,
+    input trim_data_t                    seq_drift_osc_base,
+    input trim_data_t [LANES_PER_CH-1:0] seq_drift_osc_ofs
 );
 
   // RESET AT THE FIRST STEP
@@ -33,6 +38,9 @@ module mrw_drift_step_fv
   logic        [NUM_CH-1:0] eng_dfi_step_pending;
   logic        [NUM_CH-1:0] eng_dfi_phyupd_req;
   logic        [      15:0] drift_eng_signature;
+  logic                     drift_seq_osc_req;
+  logic        [  CH_W-1:0] drift_seq_osc_ch;
+  logic                     drift_eng_osc_reject;
 
   mrw_drift_track #(
       .NUM_CH      (NUM_CH),
@@ -46,6 +54,13 @@ module mrw_drift_step_fv
       .regs_eng_cfg        (regs_eng_cfg),
       .phy_gate_early      (phy_gate_early),
       .phy_gate_late       (phy_gate_late),
+      .drift_seq_osc_req   (drift_seq_osc_req),
+      .drift_seq_osc_ch    (drift_seq_osc_ch),
+      .seq_drift_osc_done  (seq_drift_osc_done),
+      .seq_drift_osc_count (seq_drift_osc_count),
+      .seq_drift_osc_base  (seq_drift_osc_base),
+      .seq_drift_osc_ofs   (seq_drift_osc_ofs),
+      .drift_eng_osc_reject(drift_eng_osc_reject),
       .eng_drv_delta       (eng_drv_delta),
       .eng_dfi_step_pending(eng_dfi_step_pending),
       .eng_dfi_phyupd_req  (eng_dfi_phyupd_req),
@@ -61,10 +76,18 @@ module mrw_drift_step_fv
     if (started_q && eng_drv_delta.valid) assert (step >= -4 && step <= 4);
   end
 
+  // A lane operation needs its channel's window and a step that moves something.
+  always_comb begin
+    if (started_q && eng_drv_delta.valid) assert (dfi_eng_win_grant[eng_drv_delta.ch]);
+    if (started_q && eng_drv_delta.valid) assert (step != 0);
+  end
+
   // REACHABILITY OF BOTH LIMITS
   always_comb begin
-    if (started_q) cover (eng_drv_delta.valid && step > 0);
-    if (started_q) cover (eng_drv_delta.valid && step < 0);
+    if (started_q) cover (eng_drv_delta.valid && eng_drv_delta.gate && step > 0);
+    if (started_q) cover (eng_drv_delta.valid && eng_drv_delta.gate && step < 0);
+    if (started_q) cover (eng_drv_delta.valid && !eng_drv_delta.gate && step == 4);
+    if (started_q) cover (eng_drv_delta.valid && !eng_drv_delta.gate && step == -4);
   end
 
 endmodule
