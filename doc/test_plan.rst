@@ -104,11 +104,11 @@ G_LO, G_HI (5,6) lane       G_LO 2T to 4T, width         read gate window (the t
 RD_C (7)         DQ         lane base T to 2T - 1, plus  read eye centre, read DQ delay
                             a skew of 0 to T
 RD_H0 (8)        DQ         T/4 to T/3
-RD_VOPT (9)      lane       36 to 68                     against the lane's receiver Vref trim
+RD_VOPT (9)      lane       44 to 60                     against the lane's receiver Vref trim
 RD_SLOPE (10)    lane       T/8 to T/4
 WR_C (11)        DQ         as RD_C                      write eye centre, write DQ delay
 WR_H0 (12)       DQ         T/4 to T/3
-WR_VOPT (13)     channel    20 to 52                     against the write Vref of the last
+WR_VOPT (13)     channel    28 to 44                     against the write Vref of the last
                                                          WR_VREF MRW
 WR_SLOPE (14)    channel    T/8 to T/4
 JITTER (15)      channel    0 to T/32 (0 to 1 below      J

@@ -132,6 +132,12 @@ module mrw_tb
   logic         dram_gate_valid;
   logic [  1:0] dram_gate_ch;
   logic [L-1:0] dram_gate_pass;
+  logic [  7:0] dram_mrt_addr     [MRT_ENTRIES];
+  logic         dram_rec_valid;
+  logic [  1:0] dram_rec_ch;
+  logic [  3:0] dram_rec_op;
+  logic [ 31:0] dram_rec_pass;
+  logic [  7:0] dram_rec_byte;
   int           dram_errors;
 
   mrw_tb_dram #(
@@ -153,18 +159,29 @@ module mrw_tb
       .cmd_rsp_ch          (cmd_rsp_ch),
       .cmd_rsp_last        (cmd_rsp_last),
       .cmd_rsp_data        (cmd_rsp_data),
+      .trim_ca_dly         (trim_ca_dly),
+      .trim_wl_dqs         (trim_wl_dqs),
       .trim_gate           (trim_gate),
+      .trim_rd_vref        (trim_rd_vref),
+      .trim_rd_dq          (trim_rd_dq),
+      .trim_wr_dq          (trim_wr_dq),
       .tb_dram_ready_pct   (dram_ready_pct),
       .tb_dram_jitter_pct  (dram_jitter_pct),
       .tb_dram_cal_lo_addr (dram_cal_lo_addr),
       .tb_dram_cal_hi_addr (dram_cal_hi_addr),
       .tb_dram_cal_inv_addr(dram_cal_inv_addr),
+      .tb_dram_mrt_addr    (dram_mrt_addr),
       .tb_dram_win_lo      (win_lo),
       .tb_dram_win_hi      (win_hi),
       .tb_dram_win_none    (win_none),
       .dram_tb_gate_valid_q(dram_gate_valid),
       .dram_tb_gate_ch_q   (dram_gate_ch),
       .dram_tb_gate_pass_q (dram_gate_pass),
+      .dram_tb_rec_valid_q (dram_rec_valid),
+      .dram_tb_rec_ch_q    (dram_rec_ch),
+      .dram_tb_rec_op_q    (dram_rec_op),
+      .dram_tb_rec_pass_q  (dram_rec_pass),
+      .dram_tb_rec_byte_q  (dram_rec_byte),
       .dram_tb_errors      (dram_errors)
   );
 

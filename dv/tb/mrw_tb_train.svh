@@ -1,7 +1,765 @@
-  // TRAIN TESTS
+  // ---------------------------------------------------------------------
+  // DEVICE-MODEL PLUMBING
+  // ---------------------------------------------------------------------
+  typedef struct {
+    longint      cycle;
+    logic [1:0]  ch;
+    logic [3:0]  op;
+    logic [31:0] pass;
+    logic [7:0]  answer;
+  } rec_t;
+
+  typedef struct {
+    longint            cycle;
+    longint            offer_cycle;
+    logic [1:0]        ch;
+    logic [3:0]        op;
+    logic [7:0]        addr;
+    logic [7:0]        opcode;
+    logic              last;
+    logic [BEAT_W-1:0] data;
+  } beat_rec_t;
+
+  rec_t      q_rec             [$];
+  beat_rec_t q_beat            [$];
+  longint    beat_offer_cycle;
+  bit        beat_offer_pending;
+
+  assign dram_mrt_addr = mrt_addr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_offer_pending <= 1'b0;
+    end else begin
+      if (dram_rec_valid === 1'b1)
+        q_rec.push_back('{cycle: cycle, ch: dram_rec_ch, op: dram_rec_op, pass: dram_rec_pass,
+                          answer: dram_rec_byte});
+      if (cmd_req_valid === 1'b1 && !beat_offer_pending) begin
+        beat_offer_cycle   <= cycle;
+        beat_offer_pending <= 1'b1;
+      end
+      if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1) begin
+        beat_offer_pending <= 1'b0;
+        q_beat.push_back('{cycle: cycle, offer_cycle: beat_offer_pending ? beat_offer_cycle : cycle,
+                           ch: cmd_req_ch, op: cmd_req_op, addr: cmd_req_mr_addr,
+                           opcode: cmd_req_mr_opcode, last: cmd_req_last, data: cmd_req_data});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // CHANNEL GEOMETRY TO THE MODEL
+  // ---------------------------------------------------------------------
+  localparam int GEO_CA_C = 0;
+  localparam int GEO_CA_H0 = 1;
+  localparam int GEO_CA_VOPT = 2;
+  localparam int GEO_CA_SLOPE = 3;
+  localparam int GEO_WL_E = 4;
+  localparam int GEO_G_LO = 5;
+  localparam int GEO_G_HI = 6;
+  localparam int GEO_RD_C = 7;
+  localparam int GEO_RD_H0 = 8;
+  localparam int GEO_RD_VOPT = 9;
+  localparam int GEO_RD_SLOPE = 10;
+  localparam int GEO_WR_C = 11;
+  localparam int GEO_WR_H0 = 12;
+  localparam int GEO_WR_VOPT = 13;
+  localparam int GEO_WR_SLOPE = 14;
+  localparam int GEO_JITTER = 15;
+  localparam int GEO_TDQS2DQ = 16;
+
+  // The gate windows of the device model come from the testbench ports, so they are
+  // copied from the drawn geometry before the set points are configured
+  function automatic void geometry_to_model();
+    mrw_model_chan_reset();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      mrw_model_chan_set(ch, GEO_CA_C, 0, dram.ca_c[ch]);
+      mrw_model_chan_set(ch, GEO_CA_H0, 0, dram.ca_h0[ch]);
+      mrw_model_chan_set(ch, GEO_CA_VOPT, 0, dram.ca_vopt[ch]);
+      mrw_model_chan_set(ch, GEO_CA_SLOPE, 0, dram.ca_slope[ch]);
+      for (int lane = 0; lane < L; lane++) begin
+        win_lo[ch*L+lane]   = dram.g_lo[ch][lane];
+        win_hi[ch*L+lane]   = dram.g_hi[ch][lane];
+        win_none[ch*L+lane] = 0;
+        mrw_model_chan_set(ch, GEO_WL_E, lane, dram.wl_e[ch][lane]);
+        mrw_model_chan_set(ch, GEO_G_LO, lane, dram.g_lo[ch][lane]);
+        mrw_model_chan_set(ch, GEO_G_HI, lane, dram.g_hi[ch][lane]);
+        mrw_model_chan_set(ch, GEO_RD_VOPT, lane, dram.rd_vopt[ch][lane]);
+        mrw_model_chan_set(ch, GEO_RD_SLOPE, lane, dram.rd_slope[ch][lane]);
+      end
+      for (int unit = 0; unit < 8 * L; unit++) begin
+        mrw_model_chan_set(ch, GEO_RD_C, unit, dram.rd_c[ch][unit]);
+        mrw_model_chan_set(ch, GEO_RD_H0, unit, dram.rd_h0[ch][unit]);
+        mrw_model_chan_set(ch, GEO_WR_C, unit, dram.wr_c[ch][unit]);
+        mrw_model_chan_set(ch, GEO_WR_H0, unit, dram.wr_h0[ch][unit]);
+      end
+      mrw_model_chan_set(ch, GEO_WR_VOPT, 0, dram.wr_vopt[ch]);
+      mrw_model_chan_set(ch, GEO_WR_SLOPE, 0, dram.wr_slope[ch]);
+      mrw_model_chan_set(ch, GEO_JITTER, 0, dram.jitter[ch]);
+      mrw_model_chan_set(ch, GEO_TDQS2DQ, 0, dram.tdqs2dq[ch]);
+      $display("channel %0d seed %0d: CA %0d+-%0d vopt %0d, jitter %0d, tDQS2DQ %0d", ch,
+               dram.channel_seed[ch], dram.ca_c[ch], dram.ca_h0[ch], dram.ca_vopt[ch],
+               dram.jitter[ch], dram.tdqs2dq[ch]);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // JOB SCOREBOARD
+  // ---------------------------------------------------------------------
+  localparam int EV_END = 0;
+  localparam int EV_TRIM = 1;
+  localparam int EV_CMD = 2;
+  localparam int EV_RESULT = 3;
+  localparam int EV_STEP = 4;
+
+  int  sb_step_err;
+  int  sb_events;
+  bit  sb_failed;
+  int  tr_step_en      [NUM_FSP];
+  int  tr_pattern      [NUM_FSP];
+  int  tr_coarse_step  [NUM_FSP];
+  longint tr_job_cycles;
+
+  task automatic pop_beat(output beat_rec_t rec, output bit ok);
+    ok = 0;
+    while (q_beat.size() == 0) begin
+      if (sb_abort) return;
+      @(posedge clk);
+    end
+    rec = q_beat.pop_front();
+    ok  = 1;
+  endtask
+
+  task automatic pop_rec(output rec_t rec, output bit ok);
+    ok = 0;
+    while (q_rec.size() == 0) begin
+      if (sb_abort) return;
+      @(posedge clk);
+    end
+    rec = q_rec.pop_front();
+    ok  = 1;
+  endtask
+
+  function automatic string event_text(int ev[8]);
+    return $sformatf("ch %0d step %0d kind %0d addr 0x%0h data 0x%0h last %0d pass %0d", ev[0],
+                     ev[1], ev[2], ev[3], ev[4], ev[5], ev[7]);
+  endfunction
+
+  // Every training trim write and command of one job in order against the model, with
+  // the device model's recorded results handed to the model as it asks for them
+  task automatic sb_job(int f);
+    int        ev         [8];
+    int        data       [8];
+    int        kind;
+    longint    last_at;
+    bit        ok;
+    wr_rec_t   wr;
+    beat_rec_t beat;
+    rec_t      rec;
+    sb_done     = 0;
+    sb_failed   = 0;
+    sb_events   = 0;
+    sb_step_err = 0;
+    last_at     = 0;
+    mrw_model_job_begin_regs(f);
+    forever begin
+      kind = mrw_model_job_next(ev, data);
+      if (kind == EV_END) begin
+        sb_step_err = ev[4] & 8'hFF;
+        break;
+      end
+      case (kind)
+        EV_TRIM: begin
+          pop_wr(wr, ok);
+          if (!ok) return;
+          if (int'(wr.wr.ch) != ev[0] || int'(wr.wr.mode) != ev[2] || int'(wr.wr.slot) != ev[3] ||
+              int'(wr.wr.data) != ev[4]) begin
+            fail($sformatf(
+                 "f %0d event %0d: trim write mode %0d ch %0d slot %0d data 0x%04h, model expects %s",
+                 f, sb_events, wr.wr.mode, wr.wr.ch, wr.wr.slot, wr.wr.data, event_text(ev)));
+            sb_failed = 1;
+            return;
+          end
+          if (ev[6] > 0 && wr.cycle - last_at < longint'(ev[6]))
+            fail($sformatf("f %0d event %0d: trim write %0d cycles after the previous event, at least %0d",
+                           f, sb_events, wr.cycle - last_at, ev[6]));
+          last_at = wr.cycle;
+        end
+
+        EV_CMD: begin
+          logic [BEAT_W-1:0] expected_data;
+          pop_beat(beat, ok);
+          if (!ok) return;
+          for (int w = 0; w < BEAT_W / 32; w++) expected_data[w*32+:32] = 32'(data[w]);
+          if (int'(beat.ch) != ev[0] || int'(beat.op) != ev[2] || int'(beat.addr) != ev[3] ||
+              int'(beat.opcode) != ev[4] || int'(beat.last) != ev[5] ||
+              beat.data !== expected_data) begin
+            fail($sformatf(
+                 "f %0d event %0d: command op %0d ch %0d addr 0x%02h opcode 0x%02h last %0d%s, model expects %s",
+                 f, sb_events, beat.op, beat.ch, beat.addr, beat.opcode, beat.last,
+                 (beat.data !== expected_data) ? " (data differs)" : "", event_text(ev)));
+            sb_failed = 1;
+            return;
+          end
+          if (ev[6] > 0 && beat.offer_cycle - last_at < longint'(ev[6]))
+            fail($sformatf("f %0d event %0d: command offered %0d cycles after the previous event, at least %0d",
+                           f, sb_events, beat.offer_cycle - last_at, ev[6]));
+          last_at = beat.cycle;
+        end
+
+        EV_RESULT: begin
+          pop_rec(rec, ok);
+          if (!ok) return;
+          if (int'(rec.ch) != ev[0]) begin
+            fail($sformatf("f %0d event %0d: recorded result of ch %0d op %0d, model asks for ch %0d",
+                           f, sb_events, rec.ch, rec.op, ev[0]));
+            sb_failed = 1;
+            return;
+          end
+          if (ev[2] == 1) mrw_model_job_result(int'(rec.answer));
+          else mrw_model_job_result(int'(rec.pass));
+        end
+
+        EV_STEP: begin
+          if (ev[4] != 0) $display("f %0d ch %0d step %0d: error", f, ev[0], ev[1]);
+        end
+
+        default: begin
+          fail($sformatf("model returned event type %0d", kind));
+          sb_failed = 1;
+          return;
+        end
+      endcase
+      sb_events++;
+    end
+    sb_done = 1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // CONFIGURATION
+  // ---------------------------------------------------------------------
+  function automatic int pick_pattern();
+    int choice;
+    if ($value$plusargs("PATTERN=%d", choice)) return choice;
+    return $urandom_range(2);
+  endfunction
+
+  // Scan settings that cover every drawn eye, gate range over every window
+  task automatic setup_train(int f, int step_en);
+    int lo_min;
+    int hi_max;
+    int start;
+    int points;
+    int coarse;
+    lo_min = 1 << 30;
+    hi_max = 0;
+    for (int unit = 0; unit < NUM_LANES; unit++) begin
+      if (win_lo[unit] < lo_min) lo_min = win_lo[unit];
+      if (win_hi[unit] > hi_max) hi_max = win_hi[unit];
+    end
+    start              = $urandom_range(lo_min - 1 > 2 * T - 1 ? 2 * T - 1 : lo_min - 1);
+    points             = (hi_max + T - start) / T + 1 + $urandom_range(2);
+    coarse             = (T / 8 > 0) ? T / 8 : 1;
+    void'($value$plusargs("COARSE_STEP=%d", coarse));
+    tr_step_en[f]      = step_en;
+    tr_pattern[f]      = pick_pattern();
+    tr_coarse_step[f]  = coarse;
+    cfg_passes[f]      = pick_passes(f);
+    cfg_settle[f]      = $urandom_range(16, 2);
+    cfg_min_run[f]     = $urandom_range((coarse < 8) ? coarse : 8, 1);
+    cfg_gate_start[f]  = {8'(start / T), 8'(start % T)};
+    cfg_gate_points[f] = points;
+    apb_write(fsp_addr(f, FSP_TRAIN_CFG), {8'h0, 8'(cfg_settle[f]), 5'h0, 3'(cfg_passes[f]),
+                                            8'(step_en)});
+    apb_write(fsp_addr(f, FSP_EYE_CFG), {16'h0, 8'(cfg_min_run[f]), 8'(coarse)});
+    apb_write(fsp_addr(f, FSP_GATE_CFG), {8'h0, 8'(points), cfg_gate_start[f]});
+    if ((step_en & 8'h7B) != 0)
+      apb_write(16'(32'(REG_FSP2_BASE) + 32'h10 * f), {14'h0, 2'(tr_pattern[f]), 8'h0, 8'd32});
+    for (int kind = 0; kind < NUM_KINDS; kind++) dflt[f][kind] = KIND_RESET_VALUE[kind];
+    dflt[f][KIND_RD_VREF] = 16'd52;
+    dflt[f][KIND_WR_VREF] = 16'd36;
+    apb_write(dflt_addr(f, int'(KIND_RD_VREF)), {16'h0, dflt[f][KIND_RD_VREF]});
+    apb_write(dflt_addr(f, int'(KIND_WR_VREF)), {16'h0, dflt[f][KIND_WR_VREF]});
+    $display(
+        "set point %0d: steps 0x%02h passes %0d settle %0d S %0d F %0d pattern %0d gate 0x%04h x %0d",
+        f, step_en, cfg_passes[f], cfg_settle[f], coarse, cfg_min_run[f], tr_pattern[f],
+        cfg_gate_start[f], points);
+  endtask
+
+  task automatic boot_train(int num_sets, int step_en);
+    dram_ready_pct  = $urandom_range(95, 40);
+    dram_jitter_pct = $urandom_range(20);
+    void'($value$plusargs("READY_PCT=%d", dram_ready_pct));
+    void'($value$plusargs("JITTER_PCT=%d", dram_jitter_pct));
+    $display("cmd_req_ready %0d%%, gate edge jitter %0d%%", dram_ready_pct, dram_jitter_pct);
+    reset_dut($urandom_range(6, 3));
+    wait_init_done();
+    init_expectations();
+    load_mr_table();
+    geometry_to_model();
+    for (int f = 0; f < num_sets; f++) setup_train(f, step_en);
+    apb_write(REG_IRQ_ENABLE, 32'h7F);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // JOB AND END-OF-JOB CHECKS
+  // ---------------------------------------------------------------------
+  // One training handshake with the scoreboard beside it; the DFI cycle count runs from
+  // the rise of dfi_init_start to the rise of dfi_init_complete
+  task automatic train_job(int f, bit first);
+    longint start_cycle;
+    trim_wr_allowed = 1;
+    allowed_ops     = 16'h01FF;
+    load_default_words(f);
+    q_beat.delete();
+    q_rec.delete();
+    q_wr.delete();
+    fork
+      sb_job(f);
+    join_none
+    @(posedge clk);
+    // The controller's start is seen at the next rising edge
+    start_cycle = cycle + 1;
+    if (first) begin
+      dfi_first_init(f, $urandom_range(20, 2));
+    end else begin
+      dfi_freq_start(f, $urandom_range(60, 5));
+      dfi_freq_end();
+    end
+    tr_job_cycles = cycle - start_cycle;
+    $display("set point %0d: job of %0d DFI cycles, %0d events matched", f, tr_job_cycles,
+             sb_events);
+    repeat (4) @(posedge clk);
+    if (!sb_done && !sb_failed)
+      fail($sformatf("set point %0d: the job ended before the expected sequence, after %0d events",
+                     f, sb_events));
+    sb_abort = 1;
+    @(posedge clk);
+    sb_abort = 0;
+    if (sb_done && q_wr.size() != 0) fail($sformatf("%0d extra training writes", q_wr.size()));
+    if (sb_done && q_beat.size() != 0) fail($sformatf("%0d extra commands", q_beat.size()));
+    q_wr.delete();
+    q_cmd.delete();
+    q_gate.delete();
+    q_beat.delete();
+    q_rec.delete();
+    trim_wr_allowed = 0;
+    allowed_ops     = '0;
+  endtask
+
+  // Every word, SP_VALID and TRAIN_STATUS after training set point f
+  task automatic check_job(int f);
+    logic [31:0] irq_status;
+    int          step_err;
+    step_err = mrw_model_job_step_err() & 8'hFF;
+    if (step_err != sb_step_err)
+      fail($sformatf("model step errors 0x%02h at the end event, 0x%02h after", sb_step_err, step_err));
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (!slot_defined(slot)) continue;
+        exp_word[f][ch][slot]   = 16'(mrw_model_job_word(ch, slot));
+        exp_shadow[f][ch][slot] = exp_word[f][ch][slot];
+      end
+    end
+    exp_step_err[f] = step_err;
+    check_trim_bus_words($sformatf("after training set point %0d", f), exp_word[f]);
+    check_windows(f);
+    apb_expect(REG_SP_VALID, 32'(1) << f, 32'(1) << f, "SP_VALID");
+    apb_expect(REG_TRAIN_STATUS, (32'(f) << 12) | 32'(step_err), 32'h0000_71FF, "TRAIN_STATUS");
+    apb_read(REG_IRQ_STATUS, irq_status);
+    check_eq("IRQ_STATUS", longint'(irq_status & 32'h7), (step_err != 0) ? 6 : 2);
+    apb_write(REG_IRQ_STATUS, 32'h7F);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (tr_step_en[f][6] && dram.wr_vref[ch] != int'(exp_word[f][ch][SLOT_WR_VREF][6:0]))
+        fail($sformatf("ch %0d: DRAM write Vref %0d after training, WR_VREF word %0d", ch,
+                       dram.wr_vref[ch], exp_word[f][ch][SLOT_WR_VREF][6:0]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // CENTRING
+  // ---------------------------------------------------------------------
+  function automatic int linear_of(logic [15:0] word);
+    return int'(word[15:8]) * T + int'(word[7:0]);
+  endfunction
+
+  // Trained words of every channel against the true centres of the C routine; a channel
+  // is a hit when every word is within 2 taps
+  task automatic check_centring(int f);
+    real    centre   [32];
+    real    err;
+    real    worst;
+    int     mask;
+    int     vref;
+    string  where;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      worst = 0.0;
+      where = "";
+      if (tr_step_en[f][0]) begin
+        vref = int'(exp_word[f][ch][SLOT_CA_VREF][6:0]);
+        mask = mrw_model_true_centers(ch, 0, vref, centre);
+        err  = real'(linear_of(exp_word[f][ch][SLOT_CA_DLY])) - centre[0];
+        if (err < 0) err = -err;
+        if (err > worst) begin
+          worst = err;
+          where = "CA";
+        end
+      end
+      for (int lane = 0; lane < L; lane++) begin
+        int base;
+        base = lane * SLOTS_PER_LANE;
+        if (tr_step_en[f][1]) begin
+          mask = mrw_model_true_centers(ch, 1, 0, centre);
+          err  = real'(linear_of(exp_word[f][ch][base+SLOT_WL_DQS])) - centre[lane];
+          if (err < 0) err = -err;
+          if (err > worst) begin
+            worst = err;
+            where = $sformatf("WL lane %0d", lane);
+          end
+        end
+        if (tr_step_en[f][2]) begin
+          mask = mrw_model_true_centers(ch, 2, 0, centre);
+          err  = real'(linear_of(exp_word[f][ch][base+SLOT_GATE])) - centre[lane];
+          if (err < 0) err = -err;
+          if (err > worst) begin
+            worst = err;
+            where = $sformatf("gate lane %0d", lane);
+          end
+        end
+        if (tr_step_en[f][3] || tr_step_en[f][4]) begin
+          vref = int'(exp_word[f][ch][base+SLOT_RD_VREF][6:0]);
+          mask = mrw_model_true_centers(ch, 3, vref, centre);
+          for (int bit_index = 0; bit_index < 8; bit_index++) begin
+            err = real'(linear_of(exp_word[f][ch][base+SLOT_RD_DQ0+bit_index])) -
+                centre[lane*8+bit_index];
+            if (err < 0) err = -err;
+            if (err > worst) begin
+              worst = err;
+              where = $sformatf("read DQ %0d", lane * 8 + bit_index);
+            end
+          end
+        end
+        if (tr_step_en[f][5] || tr_step_en[f][6]) begin
+          vref = int'(exp_word[f][ch][SLOT_WR_VREF][6:0]);
+          mask = mrw_model_true_centers(ch, 5, vref, centre);
+          for (int bit_index = 0; bit_index < 8; bit_index++) begin
+            err = real'(linear_of(exp_word[f][ch][base+SLOT_WR_DQ0+bit_index])) -
+                centre[lane*8+bit_index];
+            if (err < 0) err = -err;
+            if (err > worst) begin
+              worst = err;
+              where = $sformatf("write DQ %0d", lane * 8 + bit_index);
+            end
+          end
+        end
+      end
+      $display("centring: channel seed %0d %s worst %.1f taps%s", dram.channel_seed[ch],
+               (worst <= 2.0) ? "hit" : "miss", worst, (worst > 0.0) ? {" at ", where} : "");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // GEOMETRY CORNERS
+  // ---------------------------------------------------------------------
+  // Every eye centre on a UI boundary, a tap or two either side, so every window spans it
+  function automatic void geometry_straddle();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      dram.ca_c[ch] = 2 * T + $urandom_range(4) - 2;
+      for (int lane = 0; lane < L; lane++) begin
+        int width;
+        width = dram.g_hi[ch][lane] - dram.g_lo[ch][lane];
+        dram.g_lo[ch][lane] = 3 * T - width / 2 + $urandom_range(4) - 2;
+        dram.g_hi[ch][lane] = dram.g_lo[ch][lane] + width;
+      end
+      for (int unit = 0; unit < 8 * L; unit++) begin
+        dram.rd_c[ch][unit] = (1 + $urandom_range(1)) * T + $urandom_range(4) - 2;
+        dram.wr_c[ch][unit] = (1 + $urandom_range(1)) * T + $urandom_range(4) - 2;
+      end
+    end
+  endfunction
+
+  // Read and write eyes of 2H + 1 taps below the coarse step S, one alignment per DQ
+  // against the coarse grid, at a Vref equal to the default so H(v) = H0; no jitter
+  function automatic void geometry_narrow(int coarse);
+    int h0;
+    h0 = (coarse - 2) / 2;
+    if (h0 < 1) h0 = 1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      dram.jitter[ch]  = 0;
+      dram.wr_vopt[ch] = dram.wr_vref[ch];
+      for (int lane = 0; lane < L; lane++) begin
+        dram.rd_vopt[ch][lane] = 52;
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          int unit;
+          unit = lane * 8 + bit_index;
+          dram.rd_h0[ch][unit] = h0;
+          dram.wr_h0[ch][unit] = h0;
+          dram.rd_c[ch][unit]  = 2 * T + ((lane * 8 + bit_index + ch) % coarse);
+          dram.wr_c[ch][unit]  = T + T / 2 + ((lane * 8 + bit_index + 3 * ch) % coarse);
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------
+  task automatic test_train_steps(int step_en, bit centring);
+    boot_train(1, step_en);
+    train_job(0, 1);
+    check_job(0);
+    if (centring) check_centring(0);
+  endtask
+
+  // Initial training of one set point against the cycle budget of the requirements
+  task automatic test_train_time();
+    longint limit;
+    limit = 600_000;
+    boot_train(1, 8'hFF);
+    train_job(0, 1);
+    check_job(0);
+    $display("training time: %0d DFI cycles from dfi_init_start to dfi_init_complete, limit %0d",
+             tr_job_cycles, limit);
+    if (tr_job_cycles > limit)
+      fail($sformatf("training took %0d DFI cycles, above %0d", tr_job_cycles, limit));
+  endtask
+
+  // Full training whose centres feed the centring statistic; CENTRING_SEED sets the seed of
+  // channel 0 and the others follow it
+  task automatic test_train_centring();
+    int unsigned base;
+    if ($value$plusargs("CENTRING_SEED=%d", base))
+      for (int ch = 0; ch < NUM_CH; ch++) dram.set_channel_seed(ch, base + ch);
+    boot_train(1, 8'hFF);
+    train_job(0, 1);
+    check_job(0);
+    check_centring(0);
+  endtask
+
+  task automatic test_train_corner(int kind);
+    int steps;
+    boot_train(0, 0);
+    case (kind)
+      0: begin
+        geometry_straddle();
+        steps = 8'hFF;
+      end
+      1: begin
+        geometry_narrow((T / 8 > 0) ? T / 8 : 1);
+        steps = 8'h28;
+      end
+      default: begin
+        int unit;
+        unit = $urandom_range(8 * L - 1);
+        dram.rd_h0[0][unit] = 0;
+        dram.wr_h0[0][(unit + 3) % (8 * L)] = 0;
+        $display("ch 0: no read eye on DQ %0d, no write eye on DQ %0d", unit, (unit + 3) % (8 * L));
+        steps = 8'h7F;
+      end
+    endcase
+    geometry_to_model();
+    setup_train(0, steps);
+    train_job(0, 1);
+    check_job(0);
+    check_centring(0);
+    if (kind == 2 && (exp_step_err[0] & 8'h68) == 0)
+      fail("no step error for a DQ without an eye");
+  endtask
+
+  // The command port stalls past STEP_LIMIT in the first step of channel 0
+  task automatic test_train_stall(int step_en);
+    int          limit;
+    int          taken;
+    logic [31:0] status;
+    boot_train(1, step_en);
+    limit = $urandom_range(6000, 3000);
+    apb_write(fsp_addr(0, FSP_STEP_LIMIT), 32'(limit));
+    taken = $urandom_range(12, 4);
+    trim_wr_allowed = 1;
+    allowed_ops     = 16'h01FF;
+    q_beat.delete();
+    fork
+      begin
+        while (q_beat.size() < taken) @(posedge clk);
+        $display("command port stalled for %0d cycles after %0d commands", limit + 1500, taken);
+        dram.stall_ready(limit + 1500);
+      end
+    join_none
+    dfi_first_init(0, $urandom_range(20, 2));
+    disable fork;
+    trim_wr_allowed = 0;
+    allowed_ops     = '0;
+
+    // The last commands are the recovery MRWs of every channel
+    if (q_beat.size() < 4 * NUM_CH) begin
+      fail($sformatf("%0d commands, fewer than the recovery MRWs", q_beat.size()));
+    end else begin
+      int first;
+      first = q_beat.size() - 4 * NUM_CH;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int k = 0; k < 4; k++) begin
+          beat_rec_t beat;
+          int entry;
+          logic [7:0] opcode;
+          beat = q_beat[first+4*ch+k];
+          case (k)
+            0: entry = int'(MRT_CBT_EXIT);
+            1: entry = int'(MRT_WL_EXIT);
+            2: entry = int'(MRT_CA_VREF);
+            default: entry = int'(MRT_WR_VREF);
+          endcase
+          opcode = mrt_opcode[entry];
+          if (k == 2) opcode = {opcode[7], dflt[0][KIND_CA_VREF][6:0]};
+          if (k == 3) opcode = {opcode[7], dflt[0][KIND_WR_VREF][6:0]};
+          if (beat.op != CMD_MRW || int'(beat.ch) != ch || beat.addr != mrt_addr[entry] ||
+              beat.opcode != opcode)
+            fail($sformatf("recovery MRW %0d of ch %0d: op %0d ch %0d addr 0x%02h opcode 0x%02h, expected addr 0x%02h opcode 0x%02h",
+                           k, ch, beat.op, beat.ch, beat.addr, beat.opcode, mrt_addr[entry], opcode));
+        end
+      end
+    end
+    q_wr.delete();
+    q_cmd.delete();
+    q_gate.delete();
+    q_beat.delete();
+    q_rec.delete();
+
+    // Channel 0 back at its defaults, the set point not trained, the time-out reported
+    load_default_words(0);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_on_bus(slot) && bus_word(0, slot) !== bus_value(exp_word[0][0][slot], slot))
+        fail($sformatf("ch 0 slot %0d after the time-out: 0x%04h, default 0x%04h", slot,
+                       bus_word(0, slot), exp_word[0][0][slot]));
+    end
+    apb_expect(REG_SP_VALID, 32'h0, 32'h1, "SP_VALID after the time-out");
+    apb_expect(REG_TRAIN_STATUS, 32'h100, 32'h0000_7700, "TRAIN_STATUS after the time-out");
+    apb_expect(REG_IRQ_STATUS, 32'h6, 32'h6, "IRQ_STATUS after the time-out");
+    apb_read(REG_STATUS, status);
+    check_eq("STATUS.FAULT", longint'(status[1]), 0);
+  endtask
+
+  // Switch to an untrained set point after another was trained, with a step disabled
+  // (DR-02); set point 0 keeps its shadow words
+  task automatic test_train_switch();
+    int skip;
+    skip = $urandom_range(6);
+    void'($value$plusargs("SKIP=%d", skip));
+    boot_train(2, 8'hFF);
+    setup_train(1, 8'hFF & ~(1 << skip));
+    train_job(0, 1);
+    check_job(0);
+    repeat ($urandom_range(2000, 200)) @(posedge clk);
+    $display("switch to set point 1 with step %0d disabled", skip);
+    train_job(1, 0);
+    check_job(1);
+    for (int ch = 0; ch < NUM_CH; ch++)
+    for (int slot = 0; slot < SLOTS; slot++)
+    if (slot_defined(slot))
+      apb_expect(shadow_addr(ch, 0, slot), {16'h0, exp_shadow[0][ch][slot]}, 32'hFFFF_FFFF,
+                 $sformatf("set point 0 shadow ch %0d slot %0d after the switch", ch, slot));
+    apb_expect(REG_SP_VALID, 32'h3, 32'h3, "SP_VALID after both trainings");
+  endtask
+
+  // Switches among four trained set points: restore MRWs, the DRAM's Vrefs and the words
+  // no closing pass moves (DR-03)
+  task automatic test_train_restore();
+    int sets;
+    int current;
+    sets = (NUM_FSP < 4) ? NUM_FSP : 4;
+    boot_train(sets, 8'hFF);
+    for (int f = 0; f < sets; f++) begin
+      train_job(f, f == 0);
+      check_job(f);
+    end
+    current = sets - 1;
+    for (int k = 0; k < 6; k++) begin
+      int f;
+      do f = $urandom_range(sets - 1); while (f == current);
+      current = f;
+      trim_wr_allowed = 1;
+      allowed_ops     = 16'h01FF;
+      q_beat.delete();
+      q_wr.delete();
+      dfi_freq_start(f, $urandom_range(60, 5));
+      dfi_freq_end();
+      trim_wr_allowed = 0;
+      allowed_ops     = '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int k2 = 0; k2 < 2; k2++) begin
+          beat_rec_t  beat;
+          int         entry;
+          int         slot;
+          logic [7:0] opcode;
+          entry = (k2 == 0) ? int'(MRT_CA_VREF) : int'(MRT_WR_VREF);
+          slot = (k2 == 0) ? SLOT_CA_VREF : SLOT_WR_VREF;
+          opcode = {mrt_opcode[entry][7], exp_shadow[f][ch][slot][6:0]};
+          if (q_beat.size() == 0) begin
+            fail($sformatf("restore of set point %0d: restore MRW %0d of ch %0d missing", f, k2, ch));
+            break;
+          end
+          beat = q_beat.pop_front();
+          if (beat.op != CMD_MRW || int'(beat.ch) != ch || beat.addr != mrt_addr[entry] ||
+              beat.opcode != opcode)
+            fail($sformatf("restore of set point %0d, MRW %0d of ch %0d: op %0d ch %0d addr 0x%02h opcode 0x%02h, expected addr 0x%02h opcode 0x%02h",
+                           f, k2, ch, beat.op, beat.ch, beat.addr, beat.opcode, mrt_addr[entry],
+                           opcode));
+        end
+        if (dram.ca_vref[ch] != int'(exp_shadow[f][ch][SLOT_CA_VREF][6:0]))
+          fail($sformatf("set point %0d ch %0d: DRAM CA Vref %0d, word %0d", f, ch,
+                         dram.ca_vref[ch], exp_shadow[f][ch][SLOT_CA_VREF][6:0]));
+        if (dram.wr_vref[ch] != int'(exp_shadow[f][ch][SLOT_WR_VREF][6:0]))
+          fail($sformatf("set point %0d ch %0d: DRAM write Vref %0d, word %0d", f, ch,
+                         dram.wr_vref[ch], exp_shadow[f][ch][SLOT_WR_VREF][6:0]));
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          trim_kind_e kind;
+          kind = slot_kind(SLOT_W'(slot));
+          if (!slot_on_bus(slot) || kind == KIND_GATE || kind == KIND_WR_DQ) continue;
+          if (bus_word(ch, slot) !== bus_value(exp_shadow[f][ch][slot], slot))
+            fail($sformatf("set point %0d ch %0d slot %0d restored as 0x%04h, trained 0x%04h", f,
+                           ch, slot, bus_word(ch, slot), exp_shadow[f][ch][slot]));
+        end
+      end
+      foreach (q_beat[i])
+      if (!(q_beat[i].op inside {CMD_GATE_PROBE, CMD_OSC_START, CMD_MRR}))
+        fail($sformatf("restore of set point %0d: op %0d after the restore MRWs", f, q_beat[i].op));
+      q_wr.delete();
+      q_cmd.delete();
+      q_gate.delete();
+      q_beat.delete();
+      q_rec.delete();
+      $display("restore of set point %0d checked", f);
+    end
+  endtask
+
   task automatic train_tests(input string name, output bit ran);
+    int steps;
     ran = 1'b1;
+    if (!$value$plusargs("STEPS=%h", steps)) steps = 8'hFF;
     case (name)
+      "train_full": test_train_steps(steps, 1);
+      "train_ca": test_train_steps(8'h01, 1);
+      "train_wl": test_train_steps(8'h02, 1);
+      "train_gate": test_train_steps(8'h04, 1);
+      "train_rd_dq": test_train_steps(8'h08, 1);
+      "train_rd_2d": test_train_steps(8'h10, 1);
+      "train_wr_dq": test_train_steps(8'h20, 1);
+      "train_wr_2d": test_train_steps(8'h40, 1);
+      "train_osc": test_train_steps(8'h80, 0);
+      "train_skip": begin
+        int skip;
+        skip = $urandom_range(7);
+        void'($value$plusargs("SKIP=%d", skip));
+        $display("step %0d disabled", skip);
+        test_train_steps(8'hFF & ~(1 << skip), 1);
+      end
+      "train_straddle": test_train_corner(0);
+      "train_narrow": test_train_corner(1);
+      "train_no_eye": test_train_corner(2);
+      "train_stall": test_train_stall(steps);
+      "train_switch": test_train_switch();
+      "train_restore": test_train_restore();
+      "train_time": test_train_time();
+      "train_centring": test_train_centring();
       default: ran = 1'b0;
     endcase
   endtask
