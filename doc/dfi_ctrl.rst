@@ -263,10 +263,18 @@ blocked. Once raised it falls in the cycle after any of these:
 * the request has been high without ``dfi_phyupd_ack`` for
   ``max(TPHYUPD_RESP, 1)`` cycles. A cycle with ack high restarts the count.
 
-On that timeout the unit pulses ``dfi_regs_phyupd_timeout`` in the cycle the
-request is low and blocks the channel until ``eng_dfi_phyupd_req`` is seen
-low, so the tracker retries by dropping and raising its request.
-Simultaneous timeouts on several channels give one pulse.
+On that timeout the unit blocks the channel until ``eng_dfi_phyupd_req`` is
+seen low, so the tracker retries by dropping and raising its request. The
+tracker drops it once the window has been closed for
+``max(TPHYUPD_RESP, 1) + 2`` cycles of its service (*Drift tracker*, Give-up
+rule), which is always after the time-out here.
+
+Every timeout sets the channel's bit in a register of unreported
+timeouts. In each cycle the lowest set bit, counting the timeouts of the
+current cycle, is cleared and ``dfi_regs_phyupd_timeout`` pulses in the next
+cycle. A single timeout is therefore reported in the cycle the request is
+low, and timeouts of several channels in one cycle are reported one per
+cycle, so ``PHYUPD_TIMEOUTS`` counts each of them.
 
 Controller update, per channel. ``dfi_ctrlupd_ack`` rises in the cycle after
 ``dfi_ctrlupd_req`` and ``eng_dfi_step_pending`` are both seen high while
@@ -281,7 +289,8 @@ window closes at once and the acknowledge follows one cycle later.
 Checks
 ------
 
-The bound DFI checker asserts, besides the handshake and window rules, that
+The bound DFI checker asserts, besides the handshake and window rules and
+the drift-tracking rules listed in *Drift tracker* (section Checks), that
 ``dfi_drv_load_bulk`` is pulsed only while ``drv_dfi_mirror_idle`` is high and
 that the active set point changes only at the edge after a cycle with
 ``drv_dfi_mirror_idle`` high. The command checker asserts the valid/ready
@@ -316,6 +325,8 @@ Decisions not fixed by the specification
   an out-of-range index.
 * After a phyupd timeout the channel waits for the tracker to drop its
   request. A tracker that keeps its request high gets no further window.
+* A window opened by ``dfi_ctrlupd_req`` also carries the commands of an
+  oscillator read, because the engines see one grant per channel.
 * The timers count ``max(value, 1)`` cycles, so a zero setting means one
   cycle.
 * A ctrlupd request is served at most once.

@@ -1,0 +1,197 @@
+Drift tracker
+=============
+
+The drift tracker (``mrw_drift_track``) sits in each training engine and
+runs two loops on the active set point between handshakes. Oscillator
+tracking asks the DFI unit for a phyupd window per channel, has the
+sequencer read the DQS oscillator inside it, converts the count to a write
+DQ offset and applies whole-lane steps of at most four taps in the same
+window. Gate tracking counts the PHY's early and late gate samples and
+queues one-tap gate steps for any open window. The rules seen at the ports
+are in *Morwong-PHY interface specification*, sections "Update windows" and
+"Drift tracking". This note covers how the unit implements them.
+
+The tracker is inside the lockstep, so every flop has a reset value, is
+returned to it by ``safe_eng_abort``, and is folded into the 16-bit
+signature (``drift_eng_signature``, the low slice of ``eng_ls_signature``).
+Both engines see the same grants two cycles apart, so they make the same
+choices.
+
+Ports
+-----
+
+Parameters are ``NUM_CH`` and ``LANES_PER_CH``. The engine-level ports keep
+the names of *Morwong-PHY units and internal interfaces*, and the
+sequencer ports are those of its section "Inside the engine".
+
+========================= === ================= ===================================================
+Port                      Dir Type              Meaning
+========================= === ================= ===================================================
+``safe_eng_abort``        in  logic             returns every flop to its reset value
+``dfi_eng_hs_busy``       in  logic             a handshake is in progress
+``dfi_eng_win_grant``     in  [NUM_CH-1:0]      window open on the channel, this cycle
+``regs_eng_cfg``          in  fsp_cfg_t         enables, interval, K, window, TPHYUPD_RESP
+``phy_gate_early``        in  [NUM_CH*L-1:0]    gate monitor pulses
+``phy_gate_late``         in  [NUM_CH*L-1:0]
+``drift_seq_osc_req``     out logic             read the oscillator of ``drift_seq_osc_ch``
+``drift_seq_osc_ch``      out [1:0]             stable while requested
+``seq_drift_osc_done``    in  logic             pulse, the three values below are valid
+``seq_drift_osc_count``   in  [14:0]            count
+``seq_drift_osc_base``    in  trim_data_t       OSC_BASE word of the channel
+``seq_drift_osc_ofs``     in  trim_data_t [L]   WR_OFS word of every lane
+``eng_drv_delta``         out trim_delta_t      lane operation, combinational from flops and grant
+``eng_dfi_step_pending``  out [NUM_CH-1:0]      a gate or write step waits on the channel
+``eng_dfi_phyupd_req``    out [NUM_CH-1:0]      registered, one channel at a time
+``drift_eng_osc_reject``  out logic             pulse, a count was rejected
+``drift_eng_signature``   out [15:0]
+========================= === ================= ===================================================
+
+``drift_seq_osc_req`` falling before ``seq_drift_osc_done`` cancels the
+read. The sequencer finishes a command already on offer, issues nothing
+more for it and drops the responses it is owed.
+
+Oscillator tracking
+-------------------
+
+Tracking runs (``osc_run``) while ``TRACK_EN`` is set, ``dfi_eng_hs_busy``
+is low and ``safe_eng_abort`` is low. Whenever it does not run, the
+oscillator state returns to its idle value, in which every channel is due,
+and the two dividers are cleared. So a run always starts by measuring every
+channel, and the interval timer restarts at the end of each handshake
+without an edge detector.
+
+The interval timer counts run cycles and sets every channel's due bit each
+``max(INTERVAL, 1)`` cycles. One service state machine measures one channel
+at a time, because the sequencer has one measurement port.
+
+============ ===================================================== ====================================
+State        Leaves when                                           Action on leaving
+============ ===================================================== ====================================
+``IDLE``     a channel is due                                      take the lowest, clear its due bit,
+                                                                   raise its phyupd request
+``REQ``      the channel's grant is high                           raise ``drift_seq_osc_req``, drop the
+                                                                   channel's pending write steps
+``MEASURE``  ``seq_drift_osc_done``                                register the WR_OFS words; reject
+                                                                   (pulse, drop the request, ``IDLE``) or
+                                                                   start both dividers
+``DIVIDE``   the dividers finish (32 cycles)                       ``diff = E(n) - E(b)``
+``ROUND``    next cycle                                            ``desired = (diff + 128) >>> 8``
+``STEP``     next cycle                                            per lane, ``desired - WR_OFS`` clamped
+                                                                   to -4..+4, pending when not 0
+``APPLY``    no write step of the channel pending                  drop the request
+============ ===================================================== ====================================
+
+The arithmetic is split so that every stage holds one add: a 33-bit
+subtract in ``DIVIDE``, the rounding add in ``ROUND``, and a 26-bit
+subtract with its clamp compare in ``STEP``. The plausibility test in
+``MEASURE`` is a 15-bit subtract and compare on the sequencer's values.
+
+Estimates
+~~~~~~~~~
+
+``mrw_osc_div`` is a restoring divider with a 32-bit work register that
+holds the dividend ``{K, 8'h00}`` at the top and collects quotient bits at
+the bottom, a 15-bit remainder and a bit counter. Each cycle shifts one
+dividend bit into the remainder, tries the subtract of the divisor, and
+keeps the difference when it does not borrow. It is a 17-bit subtract per
+cycle, well inside the clock. Two instances run side by side, one for the
+count and one for the baseline, so both estimates are ready after 32 cycles
+and no estimate is kept between measurements. A zero divisor never reaches
+a divider, because a zero count or baseline is rejected first.
+
+``E(x) = floor(K * 256 / x)`` is at most ``(2^24 - 1) * 256``, so the
+33-bit signed difference plus the rounding constant 128 cannot overflow, and
+the 25-bit desired offset holds every result.
+
+Give-up rule
+~~~~~~~~~~~~
+
+The tracker cannot see the DFI unit's time-out. Instead it counts the
+service cycles in which its channel's grant is low, restarting on every
+granted cycle, and ends the service once that count reaches
+``max(TPHYUPD_RESP, 1) + 1`` in a cycle that is still closed. The DFI unit
+withdraws its request after ``max(TPHYUPD_RESP, 1)`` registered cycles
+without ``dfi_phyupd_ack``, and its count starts a cycle later and never
+restarts on a ctrlupd grant, so the DFI unit has always timed out and
+blocked the channel first. The tracker then drops its request for at least
+one cycle, which unblocks the channel for its next due time. The count
+saturates at its limit and is checked in ``REQ``, ``MEASURE`` and
+``APPLY`` only, so a window lost during the divide lets the steps be
+computed and left pending.
+
+Lane operations
+---------------
+
+A lane has a gate step and a write step, each with its own pending flag.
+The candidates are ordered lane by lane over the channels, the gate step of
+a lane before its write step, and the lowest candidate whose channel's
+grant is high goes out on ``eng_drv_delta`` in the same cycle. The step
+leaves pending at that clock edge. The delta is a decode of flops and the
+grant, so a grant that falls in a cycle stops the operation of that cycle.
+A write step of 0 is never pending, and a gate step is always ±1.
+
+Pending write steps are dropped when the loop stops, when a new
+measurement of their channel begins (``REQ`` to ``MEASURE``) and when they
+are applied. A window cut short therefore leaves the rest pending for a
+ctrlupd window or until the next measurement, which recomputes them from
+the WR_OFS words.
+
+Gate tracking
+-------------
+
+Gate tracking is unchanged from the first release. Each lane has a signed
+5-bit vote, a pending flag, the step direction and a 7-bit settle counter.
+The vote moves by late minus early samples, a step is queued at ±8, and
+the vote stays cleared from the request until 64 cycles after the step is
+applied.
+
+============================== ===== =============================================
+Local parameter                Value Use
+============================== ===== =============================================
+``GATE_VOTE_LIMIT``            8     net samples for one step
+``GATE_SETTLE_CYCLES``         64    cycles after a step before votes count again
+``OSC_FRAC_W`` (package)       8     fraction bits of an estimate
+``DRIFT_STEP_MAX`` (package)   4     largest step of one lane operation
+============================== ===== =============================================
+
+Residual error
+--------------
+
+The residual after a measurement is the drift since that read, plus half a
+tap of rounding, plus the quantization of one count, ``E(n) - E(n + 1)``,
+which is about ``E / n`` taps. With a 4,096-cycle interval and a drift of
+1 tap per 20,000 cycles the first term is 0.2 taps. ``OSC_RUNTIME`` must be
+long enough that ``E / n`` stays below about half a tap (a count of at
+least twice the delay in taps), and ``K`` is chosen so that ``K / n`` is the
+delay in taps, so K grows with the run time. The 8 fraction bits add at
+most 1/256 tap. A step is limited to four taps, so a drift faster than four
+taps per interval is not followed in one measurement. The residual target
+of the requirements is measured by the top-level drift tests, which are not
+run yet.
+
+Checks
+------
+
+The bound DFI checker asserts that every lane operation lands in an open
+window of its channel with a step of -4 to +4 (±1 for the gate, never 0),
+that ``dfi_phyupd_req`` is high only two cycles after ``TRACK_EN`` was, that
+every command first offered outside a handshake finds its channel's window
+open, and that each phyupd time-out is reported once. The proof
+``drift_step`` (SymbiYosys, unbounded by PDR) shows on the tracker alone, at
+``NUM_CH = 1`` and ``LANES_PER_CH = 1`` with every input free, that every
+lane operation has a step of -4 to +4, not 0, and an open window, and its
+cover task reaches gate steps of both signs and write steps of +4 and -4
+within 40 cycles.
+
+Decisions not fixed by the specification
+----------------------------------------
+
+* Channels are measured one after another. The architecture allows
+  overlapping oscillator runs across channels, which would need a sequencer
+  that holds several measurements at once.
+* The window is held from the request through the read, the divide and the
+  steps, so a measurement costs the controller one window of about
+  ``OSC_RUNTIME`` plus 60 cycles plus the command round trips.
+* Gate steps never ask for a window of their own. Without oscillator
+  tracking they wait for a ctrlupd window.
+* Clearing ``TRACK_EN`` drops pending write steps, like a handshake does.
