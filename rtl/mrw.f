@@ -14,6 +14,8 @@ rtl/mrw_safe_state.sv
 rtl/mrw_pattern.sv
 rtl/mrw_eye_search.sv
 rtl/mrw_vref_search.sv
+rtl/mrw_seq_issue.sv
+rtl/mrw_seq_units.sv
 rtl/mrw_train_seq.sv
 rtl/mrw_osc_div.sv
 rtl/mrw_drift_track.sv

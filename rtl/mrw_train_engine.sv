@@ -55,6 +55,7 @@ module mrw_train_engine
   logic   [               7:0] seq_eye_min_run;
   logic   [               7:0] seq_eye_points;
   logic   [               2:0] seq_eye_passes;
+  logic                        seq_eye_rescan;
   logic                        eye_seq_probe_valid;
   logic                        eye_seq_probe_uniform;
   logic   [     NUM_UNITS-1:0] eye_seq_probe_mask;
@@ -65,38 +66,77 @@ module mrw_train_engine
   logic                        eye_seq_done;
   logic   [     NUM_UNITS-1:0] eye_seq_found;
   delay_t [     NUM_UNITS-1:0] eye_seq_center;
+  delay_t [     NUM_UNITS-1:0] eye_seq_left;
+  delay_t [     NUM_UNITS-1:0] eye_seq_right;
   logic   [              15:0] eye_seq_signature;
+
+  // SEQUENCER TO VREF SEARCH
+  logic                                seq_vref_clear;
+  logic                                seq_vref_start;
+  vref_grid_t                          seq_vref_grid;
+  logic                                seq_vref_per_lane;
+  logic       [LANES_PER_CH-1:0][6:0]  seq_vref_dflt;
+  logic                                vref_seq_point_valid;
+  logic       [LANES_PER_CH-1:0][6:0]  vref_seq_code;
+  logic       [LANES_PER_CH-1:0]       vref_seq_group_mask;
+  logic                                vref_seq_uniform;
+  logic       [   NUM_UNITS-1:0]       vref_seq_unit_en;
+  logic                                vref_seq_halve;
+  logic                                seq_vref_point_ack;
+  logic                                vref_seq_done;
+  logic       [LANES_PER_CH-1:0]       vref_seq_found;
+  logic       [              15:0]     vref_seq_signature;
 
   // SEQUENCER TO PATTERN UNIT
   logic                        seq_pat_clear;
   logic                        seq_pat_load;
-  logic   [               7:0] seq_pat_lo;
-  logic   [               7:0] seq_pat_hi;
-  logic   [               7:0] seq_pat_inv;
+  logic      [            7:0] seq_pat_lo;
+  logic      [            7:0] seq_pat_hi;
+  logic      [            7:0] seq_pat_inv;
+  pat_mode_e                   seq_pat_mode;
+  pattern_e                    seq_pat_pattern;
+  logic                        seq_pat_seed;
+  logic                        seq_pat_wr_next;
+  logic      [     BEAT_W-1:0] pat_seq_wr_data;
   logic                        seq_pat_rsp_valid;
   logic                        seq_pat_rsp_last;
   logic                        pat_seq_result_valid;
+  logic      [  NUM_UNITS-1:0] pat_seq_unit_pass;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Per-DQ results are for the per-bit steps, not built yet
-  logic   [8*LANES_PER_CH-1:0] pat_seq_dq_pass;
+  // Per-DQ and per-lane results are folded into the per-unit result
+  logic      [  NUM_UNITS-1:0] pat_seq_dq_pass;
+  logic      [LANES_PER_CH-1:0] pat_seq_lane_pass;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [  LANES_PER_CH-1:0] pat_seq_lane_pass;
-  logic   [              15:0] pat_seq_signature;
+  logic      [           15:0] pat_seq_signature;
 
-  logic   [              15:0] seq_eng_signature;
-  logic   [              15:0] drift_eng_signature;
+  // SEQUENCER TO DRIFT TRACKER
+  logic                                   drift_seq_osc_req;
+  logic       [       CH_W-1:0]           drift_seq_osc_ch;
+  logic                                   seq_drift_osc_done;
+  logic       [OSC_COUNT_W-1:0]           seq_drift_osc_count;
+  trim_data_t                             seq_drift_osc_base;
+  trim_data_t [LANES_PER_CH-1:0]          seq_drift_osc_ofs;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The reject flag has no engine output yet
+  logic                                   drift_eng_osc_reject;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [15:0] seq_eng_signature;
+  logic [15:0] drift_eng_signature;
 
   mrw_train_seq #(
       .NUM_CH      (NUM_CH),
       .LANES_PER_CH(LANES_PER_CH),
       .TAPS_PER_UI (TAPS_PER_UI),
-      .NUM_UNITS   (NUM_UNITS)
+      .NUM_UNITS   (NUM_UNITS),
+      .BEAT_W      (BEAT_W)
   ) u_seq (
       .clk                  (clk),
       .rst_n                (rst_n),
       .safe_eng_abort       (safe_eng_abort),
       .dfi_eng_job_start    (dfi_eng_job_start),
       .dfi_eng_job          (dfi_eng_job),
+      .dfi_eng_win_grant    (dfi_eng_win_grant),
       .regs_eng_cfg         (regs_eng_cfg),
       .regs_eng_mrt_rd_data (regs_eng_mrt_rd_data),
       .drv_eng_trim_rd_data (drv_eng_trim_rd_data),
@@ -104,8 +144,10 @@ module mrw_train_engine
       .cmd_rsp_valid        (cmd_rsp_valid),
       .cmd_rsp_ch           (cmd_rsp_ch),
       .cmd_rsp_last         (cmd_rsp_last),
+      .cmd_rsp_byte         (cmd_rsp_data[7:0]),
       .eng_cmd_valid        (eng_cmd_valid),
       .eng_cmd_req          (eng_cmd_req),
+      .eng_cmd_data         (eng_cmd_data),
       .eng_drv_trim_wr      (eng_drv_trim_wr),
       .eng_drv_trim_rd      (eng_drv_trim_rd),
       .eng_regs_mrt_rd_valid(eng_regs_mrt_rd_valid),
@@ -122,25 +164,52 @@ module mrw_train_engine
       .seq_eye_min_run      (seq_eye_min_run),
       .seq_eye_points       (seq_eye_points),
       .seq_eye_passes       (seq_eye_passes),
+      .seq_eye_rescan       (seq_eye_rescan),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),
       .eye_seq_probe_mask   (eye_seq_probe_mask),
       .eye_seq_probe_pos    (eye_seq_probe_pos),
-      .eye_seq_found        (eye_seq_found),
-      .eye_seq_center       (eye_seq_center),
       .seq_eye_probe_ack    (seq_eye_probe_ack),
       .seq_eye_pass_valid   (seq_eye_pass_valid),
       .seq_eye_pass         (seq_eye_pass),
       .eye_seq_done         (eye_seq_done),
+      .eye_seq_found        (eye_seq_found),
+      .eye_seq_center       (eye_seq_center),
+      .eye_seq_left         (eye_seq_left),
+      .seq_vref_clear       (seq_vref_clear),
+      .seq_vref_start       (seq_vref_start),
+      .seq_vref_grid        (seq_vref_grid),
+      .seq_vref_per_lane    (seq_vref_per_lane),
+      .seq_vref_dflt        (seq_vref_dflt),
+      .vref_seq_point_valid (vref_seq_point_valid),
+      .vref_seq_code        (vref_seq_code),
+      .vref_seq_group_mask  (vref_seq_group_mask),
+      .vref_seq_uniform     (vref_seq_uniform),
+      .vref_seq_unit_en     (vref_seq_unit_en),
+      .vref_seq_halve       (vref_seq_halve),
+      .seq_vref_point_ack   (seq_vref_point_ack),
+      .vref_seq_done        (vref_seq_done),
+      .vref_seq_found       (vref_seq_found),
       .seq_pat_clear        (seq_pat_clear),
       .seq_pat_load         (seq_pat_load),
       .seq_pat_lo           (seq_pat_lo),
       .seq_pat_hi           (seq_pat_hi),
       .seq_pat_inv          (seq_pat_inv),
+      .seq_pat_mode         (seq_pat_mode),
+      .seq_pat_pattern      (seq_pat_pattern),
+      .seq_pat_seed         (seq_pat_seed),
+      .seq_pat_wr_next      (seq_pat_wr_next),
+      .pat_seq_wr_data      (pat_seq_wr_data),
       .seq_pat_rsp_valid    (seq_pat_rsp_valid),
       .seq_pat_rsp_last     (seq_pat_rsp_last),
       .pat_seq_result_valid (pat_seq_result_valid),
-      .pat_seq_lane_pass    (pat_seq_lane_pass),
+      .pat_seq_unit_pass    (pat_seq_unit_pass),
+      .drift_seq_osc_req    (drift_seq_osc_req),
+      .drift_seq_osc_ch     (drift_seq_osc_ch),
+      .seq_drift_osc_done   (seq_drift_osc_done),
+      .seq_drift_osc_count  (seq_drift_osc_count),
+      .seq_drift_osc_base   (seq_drift_osc_base),
+      .seq_drift_osc_ofs    (seq_drift_osc_ofs),
       .seq_eng_signature    (seq_eng_signature)
   );
 
@@ -158,6 +227,7 @@ module mrw_train_engine
       .seq_eye_min_run      (seq_eye_min_run),
       .seq_eye_points       (seq_eye_points),
       .seq_eye_passes       (seq_eye_passes),
+      .seq_eye_rescan       (seq_eye_rescan),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),
       .eye_seq_probe_mask   (eye_seq_probe_mask),
@@ -168,7 +238,37 @@ module mrw_train_engine
       .eye_seq_done         (eye_seq_done),
       .eye_seq_found        (eye_seq_found),
       .eye_seq_center       (eye_seq_center),
+      .eye_seq_left         (eye_seq_left),
+      .eye_seq_right        (eye_seq_right),
       .eye_seq_signature    (eye_seq_signature)
+  );
+
+  mrw_vref_search #(
+      .NUM_UNITS   (NUM_UNITS),
+      .LANES_PER_CH(LANES_PER_CH),
+      .TAPS_PER_UI (TAPS_PER_UI)
+  ) u_vref (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_vref_clear      (seq_vref_clear),
+      .seq_vref_start      (seq_vref_start),
+      .seq_vref_grid       (seq_vref_grid),
+      .seq_vref_per_lane   (seq_vref_per_lane),
+      .seq_vref_dflt       (seq_vref_dflt),
+      .vref_seq_point_valid(vref_seq_point_valid),
+      .vref_seq_code       (vref_seq_code),
+      .vref_seq_group_mask (vref_seq_group_mask),
+      .vref_seq_uniform    (vref_seq_uniform),
+      .vref_seq_unit_en    (vref_seq_unit_en),
+      .vref_seq_halve      (vref_seq_halve),
+      .seq_vref_point_ack  (seq_vref_point_ack),
+      .eye_seq_done        (eye_seq_done),
+      .eye_seq_found       (eye_seq_found),
+      .eye_seq_left        (eye_seq_left),
+      .eye_seq_right       (eye_seq_right),
+      .vref_seq_done       (vref_seq_done),
+      .vref_seq_found      (vref_seq_found),
+      .vref_seq_signature  (vref_seq_signature)
   );
 
   mrw_pattern #(
@@ -181,10 +281,16 @@ module mrw_train_engine
       .seq_pat_lo          (seq_pat_lo),
       .seq_pat_hi          (seq_pat_hi),
       .seq_pat_inv         (seq_pat_inv),
+      .seq_pat_mode        (seq_pat_mode),
+      .seq_pat_pattern     (seq_pat_pattern),
+      .seq_pat_seed        (seq_pat_seed),
+      .seq_pat_wr_next     (seq_pat_wr_next),
+      .pat_seq_wr_data     (pat_seq_wr_data),
       .seq_pat_rsp_valid   (seq_pat_rsp_valid),
       .seq_pat_rsp_last    (seq_pat_rsp_last),
       .seq_pat_rsp_data    (cmd_rsp_data),
       .pat_seq_result_valid(pat_seq_result_valid),
+      .pat_seq_unit_pass   (pat_seq_unit_pass),
       .pat_seq_dq_pass     (pat_seq_dq_pass),
       .pat_seq_lane_pass   (pat_seq_lane_pass),
       .pat_seq_signature   (pat_seq_signature)
@@ -202,17 +308,25 @@ module mrw_train_engine
       .regs_eng_cfg        (regs_eng_cfg),
       .phy_gate_early      (phy_gate_early),
       .phy_gate_late       (phy_gate_late),
+      .drift_seq_osc_req   (drift_seq_osc_req),
+      .drift_seq_osc_ch    (drift_seq_osc_ch),
+      .seq_drift_osc_done  (seq_drift_osc_done),
+      .seq_drift_osc_count (seq_drift_osc_count),
+      .seq_drift_osc_base  (seq_drift_osc_base),
+      .seq_drift_osc_ofs   (seq_drift_osc_ofs),
       .eng_drv_delta       (eng_drv_delta),
       .eng_dfi_step_pending(eng_dfi_step_pending),
       .eng_dfi_phyupd_req  (eng_dfi_phyupd_req),
+      .drift_eng_osc_reject(drift_eng_osc_reject),
       .drift_eng_signature (drift_eng_signature)
   );
 
-  // FIFO writes come with the write steps
-  assign eng_cmd_data = '0;
-
+  // The Vref search shares the eye search's signature slice
   assign eng_ls_signature = {
-    seq_eng_signature, eye_seq_signature, pat_seq_signature, drift_eng_signature
+    seq_eng_signature,
+    eye_seq_signature ^ vref_seq_signature,
+    pat_seq_signature,
+    drift_eng_signature
   };
 
 endmodule

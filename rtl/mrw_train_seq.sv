@@ -1,4 +1,4 @@
-// Training micro-sequencer with its step timer, probe timing and response routing.
+// Training micro-sequencer with its program ROM, step timer, write-backs and Vref grid control.
 module mrw_train_seq
   import mrw_pkg::*;
   import mrw_ucode_pkg::*;
@@ -6,28 +6,32 @@ module mrw_train_seq
     parameter int unsigned NUM_CH       = 2,
     parameter int unsigned LANES_PER_CH = 2,
     parameter int unsigned TAPS_PER_UI  = 64,
-    parameter int unsigned NUM_UNITS    = 8 * LANES_PER_CH
+    parameter int unsigned NUM_UNITS    = 8 * LANES_PER_CH,
+    parameter int unsigned BEAT_W       = 64 * LANES_PER_CH
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic safe_eng_abort,
-    input logic dfi_eng_job_start,
-    input job_e dfi_eng_job,
+    input logic                    safe_eng_abort,
+    input logic                    dfi_eng_job_start,
+    input job_e                    dfi_eng_job,
+    input logic       [NUM_CH-1:0] dfi_eng_win_grant,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Tracking and later-step fields of the configuration are not used here
-    input fsp_cfg_t regs_eng_cfg,
+    // Tracking fields of the configuration belong to the drift tracker
+    input fsp_cfg_t                regs_eng_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input mrt_entry_t regs_eng_mrt_rd_data,
-    input trim_data_t drv_eng_trim_rd_data,
+    input mrt_entry_t              regs_eng_mrt_rd_data,
+    input trim_data_t              drv_eng_trim_rd_data,
 
     // COMMANDS AND RESPONSES
-    input  logic                cmd_req_ready,
-    input  logic                cmd_rsp_valid,
-    input  logic     [CH_W-1:0] cmd_rsp_ch,
-    input  logic                cmd_rsp_last,
-    output logic                eng_cmd_valid,
-    output cmd_req_t            eng_cmd_req,
+    input  logic                  cmd_req_ready,
+    input  logic                  cmd_rsp_valid,
+    input  logic     [  CH_W-1:0] cmd_rsp_ch,
+    input  logic                  cmd_rsp_last,
+    input  logic     [       7:0] cmd_rsp_byte,   // bits 7:0 of the beat, MRR value
+    output logic                  eng_cmd_valid,
+    output cmd_req_t              eng_cmd_req,
+    output logic     [BEAT_W-1:0] eng_cmd_data,
 
     // TRIMS, MR TABLE AND JOB RESULT
     output trim_wr_t                    eng_drv_trim_wr,
@@ -48,88 +52,124 @@ module mrw_train_seq
     output logic   [          7:0] seq_eye_min_run,
     output logic   [          7:0] seq_eye_points,
     output logic   [          2:0] seq_eye_passes,
+    output logic                   seq_eye_rescan,
     input  logic                   eye_seq_probe_valid,
     input  logic                   eye_seq_probe_uniform,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The gate step searches units 0 to L-1 only
     input  logic   [NUM_UNITS-1:0] eye_seq_probe_mask,
     input  delay_t [NUM_UNITS-1:0] eye_seq_probe_pos,
-    input  logic   [NUM_UNITS-1:0] eye_seq_found,
-    input  delay_t [NUM_UNITS-1:0] eye_seq_center,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                   seq_eye_probe_ack,
     output logic                   seq_eye_pass_valid,
     output logic   [NUM_UNITS-1:0] seq_eye_pass,
     input  logic                   eye_seq_done,
+    input  logic   [NUM_UNITS-1:0] eye_seq_found,
+    input  delay_t [NUM_UNITS-1:0] eye_seq_center,
+    input  delay_t [NUM_UNITS-1:0] eye_seq_left,
+
+    // VREF SEARCH
+    output logic                              seq_vref_clear,
+    output logic                              seq_vref_start,
+    output vref_grid_t                        seq_vref_grid,
+    output logic                              seq_vref_per_lane,
+    output logic       [LANES_PER_CH-1:0][6:0] seq_vref_dflt,
+    input  logic                              vref_seq_point_valid,
+    input  logic       [LANES_PER_CH-1:0][6:0] vref_seq_code,
+    input  logic       [LANES_PER_CH-1:0]      vref_seq_group_mask,
+    input  logic                              vref_seq_uniform,
+    input  logic       [   NUM_UNITS-1:0]      vref_seq_unit_en,
+    input  logic                              vref_seq_halve,
+    output logic                              seq_vref_point_ack,
+    input  logic                              vref_seq_done,
+    input  logic       [LANES_PER_CH-1:0]      vref_seq_found,
 
     // PATTERN UNIT
     output logic                    seq_pat_clear,
     output logic                    seq_pat_load,
-    output logic [             7:0] seq_pat_lo,
-    output logic [             7:0] seq_pat_hi,
-    output logic [             7:0] seq_pat_inv,
+    output logic      [        7:0] seq_pat_lo,
+    output logic      [        7:0] seq_pat_hi,
+    output logic      [        7:0] seq_pat_inv,
+    output pat_mode_e               seq_pat_mode,
+    output pattern_e                seq_pat_pattern,
+    output logic                    seq_pat_seed,
+    output logic                    seq_pat_wr_next,
+    input  logic      [ BEAT_W-1:0] pat_seq_wr_data,
     output logic                    seq_pat_rsp_valid,
     output logic                    seq_pat_rsp_last,
     input  logic                    pat_seq_result_valid,
-    input  logic [LANES_PER_CH-1:0] pat_seq_lane_pass,
+    input  logic      [NUM_UNITS-1:0] pat_seq_unit_pass,
+
+    // DRIFT TRACKER
+    input  logic                                drift_seq_osc_req,
+    input  logic       [        CH_W-1:0]       drift_seq_osc_ch,
+    output logic                                seq_drift_osc_done,
+    output logic       [ OSC_COUNT_W-1:0]       seq_drift_osc_count,
+    output trim_data_t                          seq_drift_osc_base,
+    output trim_data_t [LANES_PER_CH-1:0]       seq_drift_osc_ofs,
 
     output logic [15:0] seq_eng_signature
 );
 
-  localparam int unsigned LANE_IDX_W = (LANES_PER_CH > 1) ? $clog2(LANES_PER_CH) : 1;
-  localparam int unsigned LANE_CNT_W = $clog2(LANES_PER_CH + 1);
+  localparam int unsigned UNIT_IDX_W = (NUM_UNITS > 1) ? $clog2(NUM_UNITS) : 1;
+  localparam int unsigned UNIT_CNT_W = $clog2(NUM_UNITS + 1);
   localparam int unsigned STEP_CNT_W = 25;  // one above STEP_LIMIT, so the timer never wraps
-  localparam int unsigned PASS_W = 3;
+  localparam logic [NUM_UNITS-1:0] LANE_UNITS = NUM_UNITS'({LANES_PER_CH{1'b1}});
 
   typedef enum logic [3:0] {
-    SEQ_IDLE       = 4'd0,
-    SEQ_DECODE     = 4'd1,
-    SEQ_TRD        = 4'd2,
-    SEQ_MRT        = 4'd3,
-    SEQ_CMD        = 4'd4,
-    SEQ_WAIT       = 4'd5,
-    SEQ_PR_WRITE   = 4'd6,
-    SEQ_PR_SETTLE  = 4'd7,
-    SEQ_PR_CMD     = 4'd8,
-    SEQ_PR_COLLECT = 4'd9,
-    SEQ_WB         = 4'd10
+    SEQ_IDLE   = 4'd0,
+    SEQ_DECODE = 4'd1,
+    SEQ_TRD    = 4'd2,
+    SEQ_MRT    = 4'd3,
+    SEQ_CMD    = 4'd4,
+    SEQ_RSP    = 4'd5,
+    SEQ_WAIT   = 4'd6,
+    SEQ_PROBE  = 4'd7,
+    SEQ_WALK   = 4'd8
   } seq_state_e;
+
+  // Search settings handed to the eye search with its start
+  typedef enum logic [1:0] {
+    EYE_SCAN = 2'd0,   // R0 = 0, S = COARSE_STEP, N = SCAN_POINTS, rescans
+    EYE_GATE = 2'd1,   // R0 = GATE_START, S = T, N = GATE_POINTS
+    EYE_GRID = 2'd2    // a 2D grid point, S' and N' when halved, no rescans
+  } eye_setting_e;
 
   // Every control register, cleared by reset and by the abort
   typedef struct packed {
-    seq_state_e              state;
-    uc_addr_t                pc;
-    logic                    start_pending;  // start seen while a command drains
-    job_e                    start_job;
-    logic [CH_W-1:0]         ch;
-    step_e                   step;
-    logic                    step_active;
-    logic [STEP_CNT_W-1:0]   step_count;
-    logic [NUM_STEPS-1:0]    step_err;
-    logic [LANE_CNT_W-1:0]   lane;
-    logic [LANES_PER_CH-1:0] lane_left;
-    logic                    rd_cap;
-    logic [LANE_IDX_W-1:0]   rd_cap_lane;
-    logic                    mrt_cap;
-    logic [7:0]              wait_count;
-    logic                    cmd_valid;
-    cmd_req_t                cmd_req;
-    logic [PASS_W-1:0]       cmd_count;
-    logic [PASS_W-1:0]       result_count;
-    logic                    probe_uniform;
-    logic                    eye_done;       // done pulse seen since the start
-    trim_wr_t                trim_wr;
-    trim_rd_t                trim_rd;
-    logic                    mrt_rd_valid;
-    logic [MRT_IDX_W-1:0]    mrt_rd_idx;
-    logic                    pat_load;
-    logic                    pat_clear;
-    logic                    eye_start;
-    logic                    eye_clear;
-    logic                    probe_ack;
-    logic                    job_done;
-    job_status_e             job_status;
-    logic [CH_W-1:0]         timeout_ch;
+    seq_state_e            state;
+    uc_addr_t              pc;
+    logic                  start_pending;  // start seen while busy
+    job_e                  start_job;
+    logic                  drift;          // the job is a drift measurement
+    logic [CH_W-1:0]       ch;
+    step_e                 step;
+    logic                  step_active;
+    logic [STEP_CNT_W-1:0] step_count;
+    logic [NUM_STEPS-1:0]  step_err;
+    logic [UNIT_CNT_W-1:0] rd_next;        // next unit to read
+    logic [UNIT_IDX_W-1:0] rd_unit;        // unit of the read on the bus
+    logic                  rd_cap;         // read data this cycle
+    logic [UNIT_IDX_W-1:0] rd_cap_unit;
+    logic                  mrt_cap;
+    logic [15:0]           wait_count;
+    logic [NUM_UNITS-1:0]  walk_left;
+    logic                  eye_done;       // done pulse seen since the start
+    logic                  vref_done;
+    eye_setting_e          eye_setting;
+    logic                  eye_halve;
+    logic [NUM_UNITS-1:0]  eye_unit_en;
+    trim_rd_t              trim_rd;
+    logic                  mrt_rd_valid;
+    logic [MRT_IDX_W-1:0]  mrt_rd_idx;
+    logic                  pat_load;
+    logic                  pat_clear;
+    logic                  eye_start;
+    logic                  eye_clear;
+    logic                  vref_start;
+    logic                  vref_clear;
+    logic                  vref_ack;
+    logic                  job_done;
+    job_status_e           job_status;
+    logic [CH_W-1:0]       timeout_ch;
+    logic                  osc_done;
   } seq_ctrl_t;
 
   seq_ctrl_t ctrl_q;
@@ -138,83 +178,109 @@ module mrw_train_seq
   logic [7:0] pat_lo_q;
   logic [7:0] pat_hi_q;
   logic [7:0] pat_inv_q;
-  trim_data_t word_q;  // scratch word of OP_TRD_WORD
-  trim_data_t [LANES_PER_CH-1:0] dflt_q;  // default per lane, from OP_TRD_LANES
-  delay_t [LANES_PER_CH-1:0] probe_pos_q;
-
   logic pat_lo_en;
   logic pat_hi_en;
   logic pat_inv_en;
-  logic word_en;
-  logic [LANES_PER_CH-1:0] dflt_en;
-  logic probe_en;
 
   uc_inst_t inst;
-  logic cmd_accept;
   logic step_over;
-  logic probe_rsp_open;
-  logic pass_fwd;
-  logic [LANE_IDX_W-1:0] write_lane;
-  delay_t write_pos;
-  logic wb_found;
-  trim_data_t wb_data;
-  logic [LANES_PER_CH-1:0] lane_left_next;
-  logic [LANE_IDX_W-1:0] lane_idx;
-  logic [LANE_IDX_W-1:0] last_rd_lane;
   logic job_request;
   job_e job_selected;
+  logic drift_hold;      // a drift command waits for its window
+  logic drift_quit;      // the drift measurement is given up
+  logic win_grant;       // window open on the channel
   logic [7:0] mrw_opcode;
-  logic [LANES_PER_CH-1:0] lane_found;
-  delay_t [LANES_PER_CH-1:0] lane_center;
+  logic [UNIT_CNT_W-1:0] inst_unit_count;
+  logic [NUM_UNITS-1:0] inst_unit_mask;
+  logic [UNIT_IDX_W-1:0] walk_unit;
+  logic [NUM_UNITS-1:0] walk_left_next;
+  trim_data_t walk_data;
+  logic walk_miss;
 
-  // DECODE FUNCTIONS
-  function automatic logic [SLOT_W-1:0] lane_slot(input logic [LANE_IDX_W-1:0] lane,
-                                                  input logic [4:0] offset);
-    return {LANE_W'(lane), offset};
-  endfunction
+  // requests to the issue unit and the unit store
+  trim_wr_t issue_twr;
+  logic issue_cmd_valid;
+  cmd_req_t issue_cmd;
+  logic issue_probe_start;
+  logic issue_cmd_taken;
+  logic issue_cmd_busy;
+  logic issue_probe_done;
+  logic [15:0] issue_signature;
+  logic scratch_load;
+  trim_data_t scratch_data;
+  logic count_lo;
+  logic count_hi;
+
+  trim_data_t [NUM_UNITS-1:0] unit_dflt;
+  trim_data_t [LANES_PER_CH-1:0] vref_dflt;
+  trim_data_t scratch;
+  logic [14:0] osc_count;
+  logic [15:0] units_signature;
 
   assign inst = UCODE_ROM[ctrl_q.pc];
-  assign lane_found = eye_seq_found[LANES_PER_CH-1:0];
-  assign lane_center = eye_seq_center[LANES_PER_CH-1:0];
-  assign cmd_accept = ctrl_q.cmd_valid && cmd_req_ready;
-  assign step_over = ctrl_q.step_active && (ctrl_q.step_count > STEP_CNT_W'(regs_eng_cfg.step_limit));
-  assign lane_idx = LANE_IDX_W'(ctrl_q.lane);
-  assign last_rd_lane = (inst.op == OP_TRD_LANES) ? LANE_IDX_W'(LANES_PER_CH - 1) : '0;
+  assign step_over = ctrl_q.step_active &&
+                     (ctrl_q.step_count > STEP_CNT_W'(regs_eng_cfg.step_limit));
   assign job_request = dfi_eng_job_start || ctrl_q.start_pending;
   assign job_selected = dfi_eng_job_start ? dfi_eng_job : ctrl_q.start_job;
-  assign mrw_opcode = inst.vref ? {regs_eng_mrt_rd_data.opcode[7], word_q[6:0]}
+  assign mrw_opcode = inst.vref ? {regs_eng_mrt_rd_data.opcode[7], scratch[6:0]}
                                 : regs_eng_mrt_rd_data.opcode;
+  assign drift_quit = ctrl_q.drift && (!drift_seq_osc_req || job_request);
+  assign drift_hold = ctrl_q.drift && !win_grant;
 
-  // RESPONSE ROUTING
-  assign probe_rsp_open = (ctrl_q.state == SEQ_PR_CMD) || (ctrl_q.state == SEQ_PR_COLLECT);
-  assign seq_pat_rsp_valid = cmd_rsp_valid && (cmd_rsp_ch == ctrl_q.ch) && probe_rsp_open;
-  assign seq_pat_rsp_last = cmd_rsp_last;
-  assign pass_fwd = pat_seq_result_valid && probe_rsp_open &&
-                    (ctrl_q.result_count != regs_eng_cfg.passes);
-  assign seq_eye_pass_valid = pass_fwd;
-  assign seq_eye_pass = NUM_UNITS'(pat_seq_lane_pass);
-
-  // LOWEST LANE LEFT TO WRITE
   always_comb begin
-    write_lane = '0;
-    write_pos  = '0;
-    for (int lane = LANES_PER_CH - 1; lane >= 0; lane--) begin
-      if (ctrl_q.lane_left[lane]) begin
-        write_lane = LANE_IDX_W'(lane);
-        write_pos  = probe_pos_q[lane];
+    win_grant = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (ctrl_q.ch == CH_W'(ch)) begin
+        win_grant = dfi_eng_win_grant[ch];
       end
     end
-    lane_left_next = ctrl_q.lane_left & ~(LANES_PER_CH'(1) << write_lane);
   end
 
-  // WRITE-BACK WORD OF THE CURRENT LANE
+  // UNITS OF THE INSTRUCTION
   always_comb begin
-    wb_found = 1'b0;
-    wb_data  = '0;
+    unique case (inst.units)
+      UNITS_LANES: begin
+        inst_unit_count = UNIT_CNT_W'(LANES_PER_CH);
+        inst_unit_mask  = LANE_UNITS;
+      end
+      UNITS_BITS: begin
+        inst_unit_count = UNIT_CNT_W'(NUM_UNITS);
+        inst_unit_mask  = '1;
+      end
+      default: begin
+        inst_unit_count = UNIT_CNT_W'(1);
+        inst_unit_mask  = NUM_UNITS'(1);
+      end
+    endcase
+  end
+
+  // LOWEST UNIT LEFT IN A WALK AND ITS WORD
+  always_comb begin
+    walk_unit = '0;
+    for (int unit = NUM_UNITS - 1; unit >= 0; unit--) begin
+      if (ctrl_q.walk_left[unit]) begin
+        walk_unit = UNIT_IDX_W'(unit);
+      end
+    end
+    walk_left_next = ctrl_q.walk_left & ~(NUM_UNITS'(1) << walk_unit);
+
+    walk_data = unit_dflt[walk_unit];
+    walk_miss = 1'b0;
     for (int lane = 0; lane < LANES_PER_CH; lane++) begin
-      if (lane_idx == LANE_IDX_W'(lane)) begin
-        wb_found = lane_found[lane];
-        wb_data  = lane_found[lane] ? lane_center[lane] : dflt_q[lane];
+      if (inst.op != OP_EYE_WB && walk_unit == UNIT_IDX_W'(lane)) begin
+        if (inst.op == OP_VREF_TWR || vref_seq_found[lane]) begin
+          walk_data = TRIM_DATA_W'(vref_seq_code[lane]);
+        end else begin
+          walk_data = TRIM_DATA_W'(vref_dflt[lane][6:0]);
+          walk_miss = 1'b1;
+        end
+      end
+    end
+    if (inst.op == OP_EYE_WB) begin
+      if (eye_seq_found[walk_unit]) begin
+        walk_data = inst.left_edge ? eye_seq_left[walk_unit] : eye_seq_center[walk_unit];
+      end else begin
+        walk_miss = 1'b1;
       end
     end
   end
@@ -222,7 +288,6 @@ module mrw_train_seq
   // SEQUENCER
   always_comb begin
     ctrl_d = ctrl_q;
-    ctrl_d.trim_wr = '0;
     ctrl_d.trim_rd = '0;
     ctrl_d.mrt_rd_valid = 1'b0;
     ctrl_d.mrt_rd_idx = '0;
@@ -230,32 +295,36 @@ module mrw_train_seq
     ctrl_d.pat_clear = 1'b0;
     ctrl_d.eye_start = 1'b0;
     ctrl_d.eye_clear = 1'b0;
-    ctrl_d.probe_ack = 1'b0;
+    ctrl_d.vref_start = 1'b0;
+    ctrl_d.vref_clear = 1'b0;
+    ctrl_d.vref_ack = 1'b0;
     ctrl_d.job_done = 1'b0;
+    ctrl_d.osc_done = 1'b0;
     ctrl_d.rd_cap = ctrl_q.trim_rd.valid;
-    ctrl_d.rd_cap_lane = LANE_IDX_W'(ctrl_q.trim_rd.slot[SLOT_W-1:5]);
+    ctrl_d.rd_cap_unit = ctrl_q.rd_unit;
     ctrl_d.mrt_cap = ctrl_q.mrt_rd_valid;
     pat_lo_en = 1'b0;
     pat_hi_en = 1'b0;
     pat_inv_en = 1'b0;
-    word_en = 1'b0;
-    dflt_en = '0;
-    probe_en = 1'b0;
+    issue_twr = '0;
+    issue_cmd_valid = 1'b0;
+    issue_cmd = '0;
+    issue_probe_start = 1'b0;
+    scratch_load = 1'b0;
+    scratch_data = '0;
+    count_lo = 1'b0;
+    count_hi = 1'b0;
 
     // step timer
     if (ctrl_q.step_active) begin
       ctrl_d.step_count = ctrl_q.step_count + 1'b1;
     end
 
-    // command register, payload held until taken
-    if (cmd_accept) begin
-      ctrl_d.cmd_valid = 1'b0;
-    end
-    if (pass_fwd) begin
-      ctrl_d.result_count = ctrl_q.result_count + 1'b1;
-    end
     if (eye_seq_done) begin
       ctrl_d.eye_done = 1'b1;
+    end
+    if (vref_seq_done) begin
+      ctrl_d.vref_done = 1'b1;
     end
 
     // a start seen while busy waits for the sequencer
@@ -266,13 +335,15 @@ module mrw_train_seq
 
     unique case (ctrl_q.state)
       SEQ_IDLE: begin
-        if (job_request && !ctrl_q.cmd_valid) begin
+        if (job_request && !issue_cmd_busy) begin
           ctrl_d.start_pending = 1'b0;
           ctrl_d.start_job = JOB_NONE;
+          ctrl_d.drift = 1'b0;
           ctrl_d.ch = '0;
           ctrl_d.step_err = '0;
           ctrl_d.eye_clear = 1'b1;
           ctrl_d.pat_clear = 1'b1;
+          ctrl_d.vref_clear = 1'b1;
           ctrl_d.state = SEQ_DECODE;
           unique case (job_selected)
             JOB_TRAIN:   ctrl_d.pc = L_TRAIN;
@@ -283,14 +354,24 @@ module mrw_train_seq
               ctrl_d.state = SEQ_IDLE;
             end
           endcase
+        end else if (drift_seq_osc_req && !issue_cmd_busy) begin
+          ctrl_d.drift = 1'b1;
+          ctrl_d.ch = drift_seq_osc_ch;
+          ctrl_d.pc = L_DRIFT;
+          ctrl_d.state = SEQ_DECODE;
         end
       end
 
       SEQ_DECODE: begin
         unique case (inst.op)
           OP_JOB_END: begin
-            ctrl_d.job_done = 1'b1;
-            ctrl_d.job_status = (ctrl_q.step_err != '0) ? JOB_STEP_ERR : JOB_OK;
+            if (ctrl_q.drift) begin
+              ctrl_d.osc_done = drift_seq_osc_req;
+              ctrl_d.drift = 1'b0;
+            end else begin
+              ctrl_d.job_done = 1'b1;
+              ctrl_d.job_status = (ctrl_q.step_err != '0) ? JOB_STEP_ERR : JOB_OK;
+            end
             ctrl_d.state = SEQ_IDLE;
           end
           OP_STEP_BEGIN: begin
@@ -319,20 +400,35 @@ module mrw_train_seq
           OP_JMP: begin
             ctrl_d.pc = inst.target;
           end
-          OP_TRD_LANES: begin
-            ctrl_d.trim_rd = '{valid: 1'b1, ch: ctrl_q.ch, slot: lane_slot('0, inst.offset)};
-            ctrl_d.lane = LANE_CNT_W'(1);
+          OP_TRD_UNITS, OP_TRD_WORD, OP_TRD_VREF: begin
+            ctrl_d.trim_rd = '{
+                valid: 1'b1,
+                ch: ctrl_q.ch,
+                slot: unit_slot(inst.units, '0, inst.offset)
+            };
+            ctrl_d.rd_unit = '0;
+            ctrl_d.rd_next = UNIT_CNT_W'(1);
             ctrl_d.state = SEQ_TRD;
           end
-          OP_TRD_WORD: begin
-            ctrl_d.trim_rd = '{valid: 1'b1, ch: ctrl_q.ch, slot: lane_slot('0, inst.offset)};
-            ctrl_d.lane = LANE_CNT_W'(LANES_PER_CH);
-            ctrl_d.state = SEQ_TRD;
+          OP_MRW, OP_MRR: begin
+            if (drift_quit) begin
+              ctrl_d.drift = 1'b0;
+              ctrl_d.state = SEQ_IDLE;
+            end else if (!drift_hold) begin
+              ctrl_d.mrt_rd_valid = 1'b1;
+              ctrl_d.mrt_rd_idx = inst.entry;
+              ctrl_d.state = SEQ_MRT;
+            end
           end
-          OP_MRW: begin
-            ctrl_d.mrt_rd_valid = 1'b1;
-            ctrl_d.mrt_rd_idx = inst.entry;
-            ctrl_d.state = SEQ_MRT;
+          OP_CMD: begin
+            if (drift_quit) begin
+              ctrl_d.drift = 1'b0;
+              ctrl_d.state = SEQ_IDLE;
+            end else if (!drift_hold) begin
+              issue_cmd_valid = 1'b1;
+              issue_cmd = '{ch: ctrl_q.ch, op: inst.cmd, mr_addr: '0, mr_opcode: '0, last: 1'b1};
+              ctrl_d.state = SEQ_CMD;
+            end
           end
           OP_PAT_LOAD: begin
             ctrl_d.pat_load = 1'b1;
@@ -341,53 +437,87 @@ module mrw_train_seq
           OP_EYE_START: begin
             ctrl_d.eye_start = 1'b1;
             ctrl_d.eye_done = 1'b0;
+            ctrl_d.eye_setting = (ctrl_q.step == STEP_GATE) ? EYE_GATE : EYE_SCAN;
+            ctrl_d.eye_halve = 1'b0;
+            ctrl_d.eye_unit_en = inst_unit_mask;
             ctrl_d.pc = ctrl_q.pc + 1'b1;
           end
           OP_EYE_WAIT: begin
             if (ctrl_q.eye_done || eye_seq_done) begin
               ctrl_d.pc = inst.target;
             end else if (eye_seq_probe_valid) begin
-              probe_en = 1'b1;
-              ctrl_d.probe_uniform = eye_seq_probe_uniform;
-              ctrl_d.lane_left = eye_seq_probe_mask[LANES_PER_CH-1:0];
               ctrl_d.pc = ctrl_q.pc + 1'b1;
             end
           end
           OP_PROBE: begin
-            ctrl_d.cmd_count = '0;
-            ctrl_d.result_count = '0;
-            ctrl_d.wait_count = regs_eng_cfg.settle;
-            if (ctrl_q.probe_uniform) begin
-              ctrl_d.trim_wr = '{
-                  valid: 1'b1,
-                  mode: TWR_CHANNEL,
-                  ch: ctrl_q.ch,
-                  slot: lane_slot('0, inst.offset),
-                  data: probe_pos_q[0]
-              };
-              ctrl_d.state = SEQ_PR_SETTLE;
-            end else if (ctrl_q.lane_left != '0) begin
-              ctrl_d.state = SEQ_PR_WRITE;
-            end else begin
-              ctrl_d.state = SEQ_PR_SETTLE;
-            end
+            issue_probe_start = 1'b1;
+            ctrl_d.state = SEQ_PROBE;
           end
-          OP_EYE_WB: begin
-            ctrl_d.lane  = '0;
-            ctrl_d.state = SEQ_WB;
+          OP_EYE_WB, OP_VREF_WB: begin
+            ctrl_d.walk_left = inst_unit_mask;
+            ctrl_d.state = SEQ_WALK;
           end
           OP_WAIT: begin
-            ctrl_d.wait_count = regs_eng_cfg.settle;
+            ctrl_d.wait_count = (inst.wait_for == WAIT_OSC) ? regs_eng_cfg.osc_runtime
+                                                            : 16'(regs_eng_cfg.settle);
             ctrl_d.state = SEQ_WAIT;
           end
           OP_TWR: begin
-            ctrl_d.trim_wr = '{
+            issue_twr = '{
                 valid: 1'b1,
                 mode: inst.mode,
                 ch: ctrl_q.ch,
-                slot: lane_slot('0, inst.offset),
-                data: word_q
+                slot: unit_slot(UNITS_ONE, '0, inst.offset),
+                data: scratch
             };
+            ctrl_d.pc = ctrl_q.pc + 1'b1;
+          end
+          OP_VREF_START: begin
+            ctrl_d.vref_start = 1'b1;
+            ctrl_d.vref_done = 1'b0;
+            ctrl_d.pc = ctrl_q.pc + 1'b1;
+          end
+          OP_VREF_WAIT: begin
+            if (ctrl_q.vref_done || vref_seq_done) begin
+              ctrl_d.pc = inst.target;
+            end else if (vref_seq_point_valid) begin
+              ctrl_d.pc = ctrl_q.pc + 1'b1;
+            end
+          end
+          OP_VREF_TWR: begin
+            if (vref_seq_uniform) begin
+              issue_twr = '{
+                  valid: 1'b1,
+                  mode: TWR_CHANNEL,
+                  ch: ctrl_q.ch,
+                  slot: unit_slot(UNITS_ONE, '0, inst.offset),
+                  data: TRIM_DATA_W'(vref_seq_code[0])
+              };
+              ctrl_d.pc = ctrl_q.pc + 1'b1;
+            end else if (vref_seq_group_mask != '0) begin
+              ctrl_d.walk_left = NUM_UNITS'(vref_seq_group_mask);
+              ctrl_d.state = SEQ_WALK;
+            end else begin
+              ctrl_d.pc = ctrl_q.pc + 1'b1;
+            end
+          end
+          OP_VREF_CODE: begin
+            scratch_load = 1'b1;
+            scratch_data = TRIM_DATA_W'(vref_seq_code[0]);
+            ctrl_d.pc = ctrl_q.pc + 1'b1;
+          end
+          OP_VREF_ACK: begin
+            ctrl_d.vref_ack = 1'b1;
+            ctrl_d.eye_start = 1'b1;
+            ctrl_d.eye_done = 1'b0;
+            ctrl_d.eye_setting = EYE_GRID;
+            ctrl_d.eye_halve = vref_seq_halve;
+            ctrl_d.eye_unit_en = vref_seq_unit_en;
+            ctrl_d.pc = ctrl_q.pc + 1'b1;
+          end
+          OP_OSC_WORD: begin
+            scratch_load = 1'b1;
+            scratch_data = {1'b1, osc_count};
             ctrl_d.pc = ctrl_q.pc + 1'b1;
           end
           default: begin
@@ -398,122 +528,102 @@ module mrw_train_seq
 
       // trim reads, one request a cycle, data in the cycle after the request
       SEQ_TRD: begin
-        if (ctrl_q.lane < LANE_CNT_W'(LANES_PER_CH)) begin
-          ctrl_d.trim_rd = '{valid: 1'b1, ch: ctrl_q.ch, slot: lane_slot(lane_idx, inst.offset)};
-          ctrl_d.lane = ctrl_q.lane + 1'b1;
+        if (ctrl_q.rd_next < inst_unit_count) begin
+          ctrl_d.trim_rd = '{
+              valid: 1'b1,
+              ch: ctrl_q.ch,
+              slot: unit_slot(inst.units, 5'(ctrl_q.rd_next), inst.offset)
+          };
+          ctrl_d.rd_unit = UNIT_IDX_W'(ctrl_q.rd_next);
+          ctrl_d.rd_next = ctrl_q.rd_next + 1'b1;
         end
-        if (ctrl_q.rd_cap) begin
-          if (inst.op == OP_TRD_LANES) begin
-            dflt_en[ctrl_q.rd_cap_lane] = 1'b1;
+        if (ctrl_q.rd_cap && (UNIT_CNT_W'(ctrl_q.rd_cap_unit) == inst_unit_count - 1'b1)) begin
+          ctrl_d.pc = ctrl_q.pc + 1'b1;
+          ctrl_d.state = SEQ_DECODE;
+        end
+      end
+
+      SEQ_MRT: begin
+        if (drift_quit) begin
+          ctrl_d.drift = 1'b0;
+          ctrl_d.state = SEQ_IDLE;
+        end else if (ctrl_q.mrt_cap) begin
+          issue_cmd_valid = 1'b1;
+          issue_cmd = '{
+              ch: ctrl_q.ch,
+              op: (inst.op == OP_MRR) ? CMD_MRR : CMD_MRW,
+              mr_addr: regs_eng_mrt_rd_data.addr,
+              mr_opcode: (inst.op == OP_MRR) ? 8'h00 : mrw_opcode,
+              last: 1'b1
+          };
+          pat_lo_en = (inst.op == OP_MRW) && (inst.pat == PAT_LO);
+          pat_hi_en = (inst.op == OP_MRW) && (inst.pat == PAT_HI);
+          pat_inv_en = (inst.op == OP_MRW) && (inst.pat == PAT_INV);
+          ctrl_d.state = SEQ_CMD;
+        end
+      end
+
+      SEQ_CMD: begin
+        if (issue_cmd_taken) begin
+          if (inst.op == OP_MRR) begin
+            ctrl_d.state = SEQ_RSP;
           end else begin
-            word_en = 1'b1;
-          end
-          if (ctrl_q.rd_cap_lane == last_rd_lane) begin
             ctrl_d.pc = ctrl_q.pc + 1'b1;
             ctrl_d.state = SEQ_DECODE;
           end
         end
       end
 
-      SEQ_MRT: begin
-        if (ctrl_q.mrt_cap) begin
-          ctrl_d.cmd_valid = 1'b1;
-          ctrl_d.cmd_req = '{
-              ch: ctrl_q.ch,
-              op: CMD_MRW,
-              mr_addr: regs_eng_mrt_rd_data.addr,
-              mr_opcode: mrw_opcode,
-              last: 1'b1
-          };
-          pat_lo_en = (inst.pat == PAT_LO);
-          pat_hi_en = (inst.pat == PAT_HI);
-          pat_inv_en = (inst.pat == PAT_INV);
-          ctrl_d.state = SEQ_CMD;
-        end
-      end
-
-      SEQ_CMD: begin
-        if (cmd_accept) begin
-          ctrl_d.cmd_req = '0;
-          ctrl_d.pc = ctrl_q.pc + 1'b1;
-          ctrl_d.state = SEQ_DECODE;
-        end
-      end
-
-      SEQ_WAIT: begin
-        if (ctrl_q.wait_count == '0) begin
-          ctrl_d.pc = ctrl_q.pc + 1'b1;
-          ctrl_d.state = SEQ_DECODE;
-        end else begin
-          ctrl_d.wait_count = ctrl_q.wait_count - 1'b1;
-        end
-      end
-
-      // PROBE
-      SEQ_PR_WRITE: begin
-        ctrl_d.trim_wr = '{
-            valid: 1'b1,
-            mode: TWR_WORD,
-            ch: ctrl_q.ch,
-            slot: lane_slot(write_lane, inst.offset),
-            data: write_pos
-        };
-        ctrl_d.lane_left = lane_left_next;
-        if (lane_left_next == '0) begin
-          ctrl_d.state = SEQ_PR_SETTLE;
-        end
-      end
-
-      SEQ_PR_SETTLE: begin
-        if (ctrl_q.wait_count == '0) begin
-          ctrl_d.cmd_valid = 1'b1;
-          ctrl_d.cmd_req = '{
-              ch: ctrl_q.ch,
-              op: inst.cmd,
-              mr_addr: '0,
-              mr_opcode: '0,
-              last: 1'b1
-          };
-          ctrl_d.probe_ack = 1'b1;
-          ctrl_d.state = SEQ_PR_CMD;
-        end else begin
-          ctrl_d.wait_count = ctrl_q.wait_count - 1'b1;
-        end
-      end
-
-      SEQ_PR_CMD: begin
-        if (cmd_accept) begin
-          ctrl_d.cmd_count = ctrl_q.cmd_count + 1'b1;
-          if (ctrl_q.cmd_count + 1'b1 == regs_eng_cfg.passes) begin
-            ctrl_d.cmd_req = '0;
-            ctrl_d.state   = SEQ_PR_COLLECT;
-          end else begin
-            ctrl_d.cmd_valid = 1'b1;
+      // one-beat MRR response of the channel
+      SEQ_RSP: begin
+        if (cmd_rsp_valid && (cmd_rsp_ch == ctrl_q.ch)) begin
+          count_lo = (inst.pat == PAT_LO);
+          count_hi = (inst.pat == PAT_HI);
+          if (cmd_rsp_last) begin
+            ctrl_d.pc = ctrl_q.pc + 1'b1;
+            ctrl_d.state = SEQ_DECODE;
           end
         end
       end
 
-      SEQ_PR_COLLECT: begin
-        if (ctrl_q.result_count == regs_eng_cfg.passes) begin
+      SEQ_WAIT: begin
+        if (drift_quit) begin
+          ctrl_d.drift = 1'b0;
+          ctrl_d.state = SEQ_IDLE;
+        end else if (ctrl_q.wait_count == '0) begin
+          ctrl_d.pc = ctrl_q.pc + 1'b1;
+          ctrl_d.state = SEQ_DECODE;
+        end else begin
+          ctrl_d.wait_count = ctrl_q.wait_count - 1'b1;
+        end
+      end
+
+      SEQ_PROBE: begin
+        if (issue_probe_done) begin
           ctrl_d.pc = ctrl_q.pc + 1'b1;
           ctrl_d.state = SEQ_DECODE;
         end
       end
 
-      // centre of every found lane, default of the others
-      SEQ_WB: begin
-        ctrl_d.trim_wr = '{
+      // one word write a cycle, ascending unit order
+      SEQ_WALK: begin
+        issue_twr = '{
             valid: 1'b1,
             mode: TWR_WORD,
             ch: ctrl_q.ch,
-            slot: lane_slot(lane_idx, inst.offset),
-            data: wb_data
+            slot: unit_slot((inst.op == OP_EYE_WB) ? inst.units : UNITS_LANES, 5'(walk_unit),
+                            inst.offset),
+            data: walk_data
         };
-        if (!wb_found) begin
+        if (walk_miss && (inst.op != OP_VREF_TWR)) begin
           ctrl_d.step_err[ctrl_q.step] = 1'b1;
         end
-        ctrl_d.lane = ctrl_q.lane + 1'b1;
-        if (ctrl_q.lane == LANE_CNT_W'(LANES_PER_CH - 1)) begin
+        if (inst.op == OP_VREF_WB) begin
+          scratch_load = 1'b1;
+          scratch_data = walk_data;
+        end
+        ctrl_d.walk_left = walk_left_next;
+        if (walk_left_next == '0) begin
           ctrl_d.pc = ctrl_q.pc + 1'b1;
           ctrl_d.state = SEQ_DECODE;
         end
@@ -530,19 +640,22 @@ module mrw_train_seq
       ctrl_d.state = SEQ_IDLE;
       ctrl_d.step_active = 1'b0;
       ctrl_d.step_count = '0;
-      ctrl_d.cmd_valid = ctrl_q.cmd_valid && !cmd_accept;
-      ctrl_d.trim_wr = '0;
       ctrl_d.trim_rd = '0;
       ctrl_d.mrt_rd_valid = 1'b0;
       ctrl_d.mrt_rd_idx = '0;
       ctrl_d.pat_load = 1'b0;
       ctrl_d.eye_start = 1'b0;
-      ctrl_d.probe_ack = 1'b0;
+      ctrl_d.vref_start = 1'b0;
+      ctrl_d.vref_ack = 1'b0;
       ctrl_d.eye_clear = 1'b1;
       ctrl_d.pat_clear = 1'b1;
+      ctrl_d.vref_clear = 1'b1;
       ctrl_d.job_done = 1'b1;
       ctrl_d.job_status = JOB_TIMEOUT;
       ctrl_d.timeout_ch = ctrl_q.ch;
+      issue_twr = '0;
+      issue_cmd_valid = 1'b0;
+      issue_probe_start = 1'b0;
     end
   end
 
@@ -557,22 +670,16 @@ module mrw_train_seq
     end
   end
 
-  // DATAPATH REGISTERS
+  // CALIBRATION PATTERN BYTES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pat_lo_q <= '0;
-      pat_hi_q <= '0;
+      pat_lo_q  <= '0;
+      pat_hi_q  <= '0;
       pat_inv_q <= '0;
-      word_q <= '0;
-      dflt_q <= '0;
-      probe_pos_q <= '0;
     end else if (safe_eng_abort) begin
-      pat_lo_q <= '0;
-      pat_hi_q <= '0;
+      pat_lo_q  <= '0;
+      pat_hi_q  <= '0;
       pat_inv_q <= '0;
-      word_q <= '0;
-      dflt_q <= '0;
-      probe_pos_q <= '0;
     end else begin
       if (pat_lo_en) begin
         pat_lo_q <= regs_eng_mrt_rd_data.opcode;
@@ -583,24 +690,82 @@ module mrw_train_seq
       if (pat_inv_en) begin
         pat_inv_q <= regs_eng_mrt_rd_data.opcode;
       end
-      if (word_en) begin
-        word_q <= drv_eng_trim_rd_data;
-      end
-      for (int lane = 0; lane < LANES_PER_CH; lane++) begin
-        if (dflt_en[lane]) begin
-          dflt_q[lane] <= drv_eng_trim_rd_data;
-        end
-      end
-      if (probe_en) begin
-        probe_pos_q <= eye_seq_probe_pos[LANES_PER_CH-1:0];
-      end
     end
   end
 
+  // PROBE AND COMMAND ISSUE
+  mrw_seq_issue #(
+      .LANES_PER_CH(LANES_PER_CH),
+      .NUM_UNITS   (NUM_UNITS),
+      .BEAT_W      (BEAT_W)
+  ) u_issue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .safe_eng_abort        (safe_eng_abort),
+      .seq_issue_stop        (step_over),
+      .seq_issue_ch          (ctrl_q.ch),
+      .seq_issue_settle      (regs_eng_cfg.settle),
+      .seq_issue_passes      (regs_eng_cfg.passes),
+      .seq_issue_twr         (issue_twr),
+      .seq_issue_cmd_valid   (issue_cmd_valid),
+      .seq_issue_cmd         (issue_cmd),
+      .seq_issue_probe_start (issue_probe_start),
+      .seq_issue_probe_cmd   (inst.cmd),
+      .seq_issue_probe_units (inst.units),
+      .seq_issue_probe_offset(inst.offset),
+      .issue_seq_cmd_taken   (issue_cmd_taken),
+      .issue_seq_cmd_busy    (issue_cmd_busy),
+      .issue_seq_probe_done  (issue_probe_done),
+      .eye_seq_probe_uniform (eye_seq_probe_uniform),
+      .eye_seq_probe_mask    (eye_seq_probe_mask),
+      .eye_seq_probe_pos     (eye_seq_probe_pos),
+      .seq_eye_probe_ack     (seq_eye_probe_ack),
+      .seq_eye_pass_valid    (seq_eye_pass_valid),
+      .seq_eye_pass          (seq_eye_pass),
+      .seq_pat_seed          (seq_pat_seed),
+      .seq_pat_wr_next       (seq_pat_wr_next),
+      .pat_seq_wr_data       (pat_seq_wr_data),
+      .seq_pat_rsp_valid     (seq_pat_rsp_valid),
+      .seq_pat_rsp_last      (seq_pat_rsp_last),
+      .pat_seq_result_valid  (pat_seq_result_valid),
+      .pat_seq_unit_pass     (pat_seq_unit_pass),
+      .cmd_req_ready         (cmd_req_ready),
+      .cmd_rsp_valid         (cmd_rsp_valid),
+      .cmd_rsp_ch            (cmd_rsp_ch),
+      .cmd_rsp_last          (cmd_rsp_last),
+      .eng_cmd_valid         (eng_cmd_valid),
+      .eng_cmd_req           (eng_cmd_req),
+      .eng_cmd_data          (eng_cmd_data),
+      .eng_drv_trim_wr       (eng_drv_trim_wr),
+      .issue_seq_signature   (issue_signature)
+  );
+
+  // UNIT DEFAULTS, SCRATCH WORD AND COUNT
+  mrw_seq_units #(
+      .LANES_PER_CH(LANES_PER_CH),
+      .NUM_UNITS   (NUM_UNITS)
+  ) u_units (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .safe_eng_abort        (safe_eng_abort),
+      .seq_units_cap_valid   (ctrl_q.rd_cap && (ctrl_q.state == SEQ_TRD)),
+      .seq_units_cap_dst     ((inst.op == OP_TRD_WORD) ? DST_SCRATCH :
+                              (inst.op == OP_TRD_VREF) ? DST_VREF : DST_UNIT),
+      .seq_units_cap_idx     (ctrl_q.rd_cap_unit),
+      .drv_eng_trim_rd_data  (drv_eng_trim_rd_data),
+      .seq_units_scratch_load(scratch_load),
+      .seq_units_scratch_data(scratch_data),
+      .seq_units_count_lo    (count_lo),
+      .seq_units_count_hi    (count_hi),
+      .seq_units_count_byte  (cmd_rsp_byte),
+      .units_seq_dflt        (unit_dflt),
+      .units_seq_vref_dflt   (vref_dflt),
+      .units_seq_scratch     (scratch),
+      .units_seq_count       (osc_count),
+      .units_seq_signature   (units_signature)
+  );
+
   // OUTPUTS, idle from the first abort cycle
-  assign eng_cmd_valid = ctrl_q.cmd_valid && !safe_eng_abort;
-  assign eng_cmd_req = ctrl_q.cmd_req;
-  assign eng_drv_trim_wr = safe_eng_abort ? '0 : ctrl_q.trim_wr;
   assign eng_drv_trim_rd = safe_eng_abort ? '0 : ctrl_q.trim_rd;
   assign eng_regs_mrt_rd_valid = ctrl_q.mrt_rd_valid && !safe_eng_abort;
   assign eng_regs_mrt_rd_idx = ctrl_q.mrt_rd_idx;
@@ -609,39 +774,85 @@ module mrw_train_seq
   assign eng_dfi_timeout_ch = ctrl_q.timeout_ch;
   assign eng_dfi_step_err = ctrl_q.step_err;
 
+  // eye search settings, sampled with the start
   assign seq_eye_clear = ctrl_q.eye_clear || safe_eng_abort;
   assign seq_eye_start = ctrl_q.eye_start && !safe_eng_abort;
-  assign seq_eye_unit_en = NUM_UNITS'({LANES_PER_CH{1'b1}});
-  assign seq_eye_range_start = regs_eng_cfg.gate_start;
-  assign seq_eye_coarse_step = 9'(TAPS_PER_UI);
+  assign seq_eye_unit_en = ctrl_q.eye_unit_en;
   assign seq_eye_min_run = regs_eng_cfg.min_run;
-  assign seq_eye_points = regs_eng_cfg.gate_points;
   assign seq_eye_passes = regs_eng_cfg.passes;
-  assign seq_eye_probe_ack = ctrl_q.probe_ack && !safe_eng_abort;
+  assign seq_eye_rescan = (ctrl_q.eye_setting == EYE_SCAN);
 
+  always_comb begin
+    seq_eye_range_start = '0;
+    seq_eye_coarse_step = 9'(regs_eng_cfg.coarse_step);
+    seq_eye_points = regs_eng_cfg.scan_points;
+    if (ctrl_q.eye_setting == EYE_GATE) begin
+      seq_eye_range_start = regs_eng_cfg.gate_start;
+      seq_eye_coarse_step = 9'(TAPS_PER_UI);
+      seq_eye_points = regs_eng_cfg.gate_points;
+    end else if ((ctrl_q.eye_setting == EYE_GRID) && ctrl_q.eye_halve) begin
+      seq_eye_coarse_step = (regs_eng_cfg.coarse_step > 8'd1) ?
+                            9'(regs_eng_cfg.coarse_step[7:1]) : 9'd1;
+      seq_eye_points = (regs_eng_cfg.scan_points > 8'd127) ?
+                       8'd255 : {regs_eng_cfg.scan_points[6:0], 1'b0} - 8'd1;
+    end
+  end
+
+  // Vref search
+  assign seq_vref_clear = ctrl_q.vref_clear || safe_eng_abort;
+  assign seq_vref_start = ctrl_q.vref_start && !safe_eng_abort;
+  assign seq_vref_point_ack = ctrl_q.vref_ack && !safe_eng_abort;
+  assign seq_vref_per_lane = (ctrl_q.step == STEP_RD_2D);
+  assign seq_vref_grid = (ctrl_q.step == STEP_RD_2D) ? regs_eng_cfg.rd_vref : regs_eng_cfg.wr_vref;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+      seq_vref_dflt[lane] = vref_dflt[lane][6:0];
+    end
+  end
+
+  // pattern unit
   assign seq_pat_clear = ctrl_q.pat_clear || safe_eng_abort;
   assign seq_pat_load = ctrl_q.pat_load && !safe_eng_abort;
   assign seq_pat_lo = pat_lo_q;
   assign seq_pat_hi = pat_hi_q;
   assign seq_pat_inv = pat_inv_q;
+  assign seq_pat_pattern = regs_eng_cfg.pattern;
+
+  always_comb begin
+    unique case (ctrl_q.step)
+      STEP_CA:               seq_pat_mode = PM_CBT;
+      STEP_WL:               seq_pat_mode = PM_WL;
+      STEP_GATE:             seq_pat_mode = PM_CAL_LANE;
+      STEP_WR_DQ, STEP_WR_2D: seq_pat_mode = PM_FIFO;
+      default:               seq_pat_mode = PM_CAL_DQ;
+    endcase
+  end
+
+  // drift measurement
+  assign seq_drift_osc_done = ctrl_q.osc_done && !safe_eng_abort;
+  assign seq_drift_osc_count = osc_count;
+  assign seq_drift_osc_base = scratch;
+  assign seq_drift_osc_ofs = unit_dflt[LANES_PER_CH-1:0];
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;
   localparam int unsigned CTRL_W = $bits(seq_ctrl_t);
-  localparam int unsigned DATA_W = 3 * 8 + TRIM_DATA_W + LANES_PER_CH * 2 * TRIM_DATA_W;
+  localparam int unsigned DATA_W = 3 * 8;
   localparam int unsigned SIG_CHUNKS = (CTRL_W + DATA_W + SIG_W - 1) / SIG_W;
 
   logic [SIG_CHUNKS*SIG_W-1:0] state_bits;
+  logic [SIG_W-1:0] core_signature;
 
-  assign state_bits = (SIG_CHUNKS * SIG_W)'({
-    ctrl_q, pat_lo_q, pat_hi_q, pat_inv_q, word_q, dflt_q, probe_pos_q
-  });
+  assign state_bits = (SIG_CHUNKS * SIG_W)'({ctrl_q, pat_lo_q, pat_hi_q, pat_inv_q});
 
   always_comb begin
-    seq_eng_signature = '0;
+    core_signature = '0;
     for (int chunk = 0; chunk < SIG_CHUNKS; chunk++) begin
-      seq_eng_signature ^= state_bits[chunk*SIG_W+:SIG_W];
+      core_signature ^= state_bits[chunk*SIG_W+:SIG_W];
     end
   end
+
+  assign seq_eng_signature = core_signature ^ issue_signature ^ units_signature;
 
 endmodule

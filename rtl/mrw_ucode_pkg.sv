@@ -6,75 +6,138 @@ package mrw_ucode_pkg;
   // ---------------------------------------------------------------------
   // INSTRUCTION FORMAT
   // ---------------------------------------------------------------------
-  localparam int unsigned UC_ADDR_W = 6;
+  localparam int unsigned UC_ADDR_W = 7;
   localparam int unsigned UC_DEPTH = 2 ** UC_ADDR_W;
 
   typedef logic [UC_ADDR_W-1:0] uc_addr_t;
 
-  typedef enum logic [3:0] {
-    OP_JOB_END    = 4'd0,   // job done pulse, back to idle
-    OP_STEP_BEGIN = 4'd1,   // start step timer, or branch to target if the step is off
-    OP_STEP_END   = 4'd2,
-    OP_CH_LOOP    = 4'd3,   // next channel and branch to target, or fall through
-    OP_JMP        = 4'd4,
-    OP_TRD_LANES  = 4'd5,   // read the offset's word of every lane as its default
-    OP_TRD_WORD   = 4'd6,   // read one channel word into the scratch word
-    OP_MRW        = 4'd7,   // MR table read, then MRW of the entry
-    OP_PAT_LOAD   = 4'd8,
-    OP_EYE_START  = 4'd9,
-    OP_EYE_WAIT   = 4'd10,  // wait for a probe, or branch to target when done
-    OP_PROBE      = 4'd11,  // trim writes, settle, P commands, P results
-    OP_EYE_WB     = 4'd12,  // centre or default per lane
-    OP_WAIT       = 4'd13,  // SETTLE idle cycles
-    OP_TWR        = 4'd14   // scratch word to the offset, mode from the instruction
+  typedef enum logic [4:0] {
+    OP_JOB_END    = 5'd0,   // job done pulse, or the drift measurement's done pulse
+    OP_STEP_BEGIN = 5'd1,   // start step timer, or branch to target if the step is off
+    OP_STEP_END   = 5'd2,
+    OP_CH_LOOP    = 5'd3,   // next channel and branch to target, or fall through
+    OP_JMP        = 5'd4,
+    OP_TRD_UNITS  = 5'd5,   // read the word of every unit as its default
+    OP_TRD_WORD   = 5'd6,   // read one channel word into the scratch word
+    OP_MRW        = 5'd7,   // MR table read, then MRW of the entry
+    OP_PAT_LOAD   = 5'd8,
+    OP_EYE_START  = 5'd9,   // search over the units, step settings
+    OP_EYE_WAIT   = 5'd10,  // wait for a probe, or branch to target when done
+    OP_PROBE      = 5'd11,  // trim writes, settle, P passes, P results
+    OP_EYE_WB     = 5'd12,  // centre or left edge per unit, or its default
+    OP_WAIT       = 5'd13,  // SETTLE or OSC_RUNTIME idle cycles
+    OP_TWR        = 5'd14,  // scratch word to the offset, mode from the instruction
+    OP_TRD_VREF   = 5'd15,  // read the Vref word of every group as its default
+    OP_VREF_START = 5'd16,
+    OP_VREF_WAIT  = 5'd17,  // wait for a grid point, or branch to target when done
+    OP_VREF_TWR   = 5'd18,  // receiver Vref writes of the point
+    OP_VREF_CODE  = 5'd19,  // group 0 code of the point into the scratch word
+    OP_VREF_ACK   = 5'd20,  // point taken, its search starts
+    OP_VREF_WB    = 5'd21,  // chosen code or default per group
+    OP_CMD        = 5'd22,  // command without MR table entry
+    OP_MRR        = 5'd23,  // MR table read, MRR, response byte kept
+    OP_OSC_WORD   = 5'd24   // {1, count} into the scratch word
   } uc_op_e;
 
   typedef enum logic [1:0] {
     PAT_NONE = 2'd0,
-    PAT_LO   = 2'd1,
-    PAT_HI   = 2'd2,
+    PAT_LO   = 2'd1,   // also the low count byte of OP_MRR
+    PAT_HI   = 2'd2,   // also the high count byte of OP_MRR
     PAT_INV  = 2'd3
   } uc_pat_e;
+
+  // Units of a search and the slots they own
+  typedef enum logic [1:0] {
+    UNITS_ONE   = 2'd0,   // unit 0, lane 0 slot
+    UNITS_LANES = 2'd1,   // unit l is lane l
+    UNITS_BITS  = 2'd2    // unit u is DQ u, bit u % 8 of lane u / 8
+  } uc_units_e;
+
+  // Where a trim read lands
+  typedef enum logic [1:0] {
+    DST_UNIT    = 2'd0,   // default of a unit
+    DST_VREF    = 2'd1,   // default Vref word of a group
+    DST_SCRATCH = 2'd2
+  } uc_dst_e;
+
+  typedef enum logic {
+    WAIT_SETTLE = 1'b0,
+    WAIT_OSC    = 1'b1
+  } uc_wait_e;
 
   typedef struct packed {
     uc_op_e               op;
     step_e                step;
-    logic [4:0]           offset;  // slot offset inside a lane block
+    logic [4:0]           offset;     // slot offset inside a lane block
+    uc_units_e            units;
     logic [MRT_IDX_W-1:0] entry;
-    cmd_op_e              cmd;
+    cmd_op_e              cmd;        // CMD_FIFO_WR stands for a FIFO pass
     trim_wr_mode_e        mode;
-    uc_pat_e              pat;     // MRW opcode also kept as pattern byte
-    logic                 vref;    // MRW opcode bits 6:0 from the scratch word
+    uc_pat_e              pat;        // MRW opcode also kept as pattern byte
+    logic                 vref;       // MRW opcode bits 6:0 from the scratch word
+    logic                 left_edge;  // OP_EYE_WB writes the left edge
+    uc_wait_e             wait_for;
     uc_addr_t             target;
   } uc_inst_t;
+
+  // Slot of unit u of a search
+  function automatic logic [SLOT_W-1:0] unit_slot(input uc_units_e units, input logic [4:0] unit,
+                                                  input logic [4:0] offset);
+    unique case (units)
+      UNITS_LANES: return {unit[LANE_W-1:0], offset};
+      UNITS_BITS:  return {unit[LANE_W+2:3], offset + {2'b00, unit[2:0]}};
+      default:     return {LANE_W'(0), offset};
+    endcase
+  endfunction
 
   // ---------------------------------------------------------------------
   // ENTRY POINTS AND LABELS
   // ---------------------------------------------------------------------
-  localparam uc_addr_t L_TRAIN = 6'd0;
-  localparam uc_addr_t L_WL = 6'd2;
-  localparam uc_addr_t L_GATE = 6'd4;
-  localparam uc_addr_t L_GATE_WAIT = 6'd11;
-  localparam uc_addr_t L_GATE_WB = 6'd14;
-  localparam uc_addr_t L_RD_DQ = 6'd16;
-  localparam uc_addr_t L_RD_2D = 6'd18;
-  localparam uc_addr_t L_WR_DQ = 6'd20;
-  localparam uc_addr_t L_WR_2D = 6'd22;
-  localparam uc_addr_t L_OSC = 6'd24;
-  localparam uc_addr_t L_CH_NEXT = 6'd26;
-  localparam uc_addr_t L_RESTORE = 6'd28;
+  localparam uc_addr_t L_TRAIN = 7'd0;
+  localparam uc_addr_t L_CA_WAIT = 7'd6;
+  localparam uc_addr_t L_CA_WB = 7'd9;
+  localparam uc_addr_t L_WL = 7'd12;
+  localparam uc_addr_t L_WL_WAIT = 7'd16;
+  localparam uc_addr_t L_WL_WB = 7'd19;
+  localparam uc_addr_t L_GATE = 7'd22;
+  localparam uc_addr_t L_GATE_WAIT = 7'd29;
+  localparam uc_addr_t L_GATE_WB = 7'd32;
+  localparam uc_addr_t L_RD_DQ = 7'd34;
+  localparam uc_addr_t L_RD_DQ_WAIT = 7'd41;
+  localparam uc_addr_t L_RD_DQ_WB = 7'd44;
+  localparam uc_addr_t L_RD_2D = 7'd46;
+  localparam uc_addr_t L_RD_POINT = 7'd54;
+  localparam uc_addr_t L_RD_POINT_WAIT = 7'd57;
+  localparam uc_addr_t L_RD_FINAL = 7'd60;
+  localparam uc_addr_t L_RD_FINAL_WAIT = 7'd62;
+  localparam uc_addr_t L_RD_FINAL_WB = 7'd65;
+  localparam uc_addr_t L_WR_DQ = 7'd67;
+  localparam uc_addr_t L_WR_DQ_WAIT = 7'd70;
+  localparam uc_addr_t L_WR_DQ_WB = 7'd73;
+  localparam uc_addr_t L_WR_2D = 7'd75;
+  localparam uc_addr_t L_WR_POINT = 7'd79;
+  localparam uc_addr_t L_WR_POINT_WAIT = 7'd84;
+  localparam uc_addr_t L_WR_FINAL = 7'd87;
+  localparam uc_addr_t L_WR_FINAL_WAIT = 7'd91;
+  localparam uc_addr_t L_WR_FINAL_WB = 7'd94;
+  localparam uc_addr_t L_OSC = 7'd96;
+  localparam uc_addr_t L_CH_NEXT = 7'd104;
+  localparam uc_addr_t L_RESTORE = 7'd106;
+  localparam uc_addr_t L_DRIFT = 7'd113;
 
   // ---------------------------------------------------------------------
   // INSTRUCTION BUILDERS
   // ---------------------------------------------------------------------
   function automatic uc_inst_t uc_plain(input uc_op_e op);
     uc_inst_t inst;
-    inst      = '0;
-    inst.op   = op;
-    inst.step = STEP_CA;
-    inst.cmd  = CMD_MRW;
-    inst.mode = TWR_WORD;
-    inst.pat  = PAT_NONE;
+    inst          = '0;
+    inst.op       = op;
+    inst.step     = STEP_CA;
+    inst.units    = UNITS_ONE;
+    inst.cmd      = CMD_MRW;
+    inst.mode     = TWR_WORD;
+    inst.pat      = PAT_NONE;
+    inst.wait_for = WAIT_SETTLE;
     return inst;
   endfunction
 
@@ -99,6 +162,14 @@ package mrw_ucode_pkg;
     return inst;
   endfunction
 
+  function automatic uc_inst_t uc_units(input uc_op_e op, input uc_units_e units,
+                                        input logic [4:0] offset);
+    uc_inst_t inst;
+    inst       = uc_slot(op, offset);
+    inst.units = units;
+    return inst;
+  endfunction
+
   function automatic uc_inst_t uc_mrw(input logic [MRT_IDX_W-1:0] entry, input uc_pat_e pat,
                                       input logic vref);
     uc_inst_t inst;
@@ -109,10 +180,48 @@ package mrw_ucode_pkg;
     return inst;
   endfunction
 
-  function automatic uc_inst_t uc_probe(input logic [4:0] offset, input cmd_op_e cmd);
+  function automatic uc_inst_t uc_mrr(input logic [MRT_IDX_W-1:0] entry, input uc_pat_e pat);
     uc_inst_t inst;
-    inst     = uc_slot(OP_PROBE, offset);
+    inst       = uc_plain(OP_MRR);
+    inst.entry = entry;
+    inst.pat   = pat;
+    return inst;
+  endfunction
+
+  function automatic uc_inst_t uc_probe(input uc_units_e units, input logic [4:0] offset,
+                                        input cmd_op_e cmd);
+    uc_inst_t inst;
+    inst     = uc_units(OP_PROBE, units, offset);
     inst.cmd = cmd;
+    return inst;
+  endfunction
+
+  function automatic uc_inst_t uc_eye_wb(input uc_units_e units, input logic [4:0] offset,
+                                         input logic left_edge);
+    uc_inst_t inst;
+    inst           = uc_units(OP_EYE_WB, units, offset);
+    inst.left_edge = left_edge;
+    return inst;
+  endfunction
+
+  function automatic uc_inst_t uc_wait(input uc_wait_e wait_for);
+    uc_inst_t inst;
+    inst          = uc_plain(OP_WAIT);
+    inst.wait_for = wait_for;
+    return inst;
+  endfunction
+
+  function automatic uc_inst_t uc_cmd(input cmd_op_e cmd);
+    uc_inst_t inst;
+    inst     = uc_plain(OP_CMD);
+    inst.cmd = cmd;
+    return inst;
+  endfunction
+
+  function automatic uc_inst_t uc_twr(input logic [4:0] offset, input trim_wr_mode_e mode);
+    uc_inst_t inst;
+    inst      = uc_slot(OP_TWR, offset);
+    inst.mode = mode;
     return inst;
   endfunction
 
@@ -122,37 +231,125 @@ package mrw_ucode_pkg;
   // Addresses without an entry end the job.
   // verilog_format: off
   localparam uc_inst_t UCODE_ROM[UC_DEPTH] = '{
-      // TRAIN, steps in bit order for one channel
+      // CA training at the CA Vref of the active word
       L_TRAIN: uc_step(STEP_CA, L_WL),
-      L_TRAIN + 1: uc_plain(OP_STEP_END),
-      L_WL: uc_step(STEP_WL, L_GATE),
-      L_WL + 1: uc_plain(OP_STEP_END),
+      L_TRAIN + 1: uc_units(OP_TRD_UNITS, UNITS_ONE, 5'(SLOT_CA_DLY)),
+      L_TRAIN + 2: uc_mrw(MRT_CBT_ENTER, PAT_NONE, 1'b0),
+      L_TRAIN + 3: uc_slot(OP_TRD_WORD, 5'(SLOT_CA_VREF)),
+      L_TRAIN + 4: uc_mrw(MRT_CA_VREF, PAT_NONE, 1'b1),
+      L_TRAIN + 5: uc_units(OP_EYE_START, UNITS_ONE, 5'(SLOT_CA_DLY)),
+      L_CA_WAIT: uc_branch(OP_EYE_WAIT, L_CA_WB),
+      L_CA_WAIT + 1: uc_probe(UNITS_ONE, 5'(SLOT_CA_DLY), CMD_CBT_PAT),
+      L_CA_WAIT + 2: uc_branch(OP_JMP, L_CA_WAIT),
+      L_CA_WB: uc_eye_wb(UNITS_ONE, 5'(SLOT_CA_DLY), 1'b0),
+      L_CA_WB + 1: uc_mrw(MRT_CBT_EXIT, PAT_NONE, 1'b0),
+      L_CA_WB + 2: uc_plain(OP_STEP_END),
 
-      // read gate step
+      // write leveling, left edge of the DQS feedback
+      L_WL: uc_step(STEP_WL, L_GATE),
+      L_WL + 1: uc_units(OP_TRD_UNITS, UNITS_LANES, 5'(SLOT_WL_DQS)),
+      L_WL + 2: uc_mrw(MRT_WL_ENTER, PAT_NONE, 1'b0),
+      L_WL + 3: uc_units(OP_EYE_START, UNITS_LANES, 5'(SLOT_WL_DQS)),
+      L_WL_WAIT: uc_branch(OP_EYE_WAIT, L_WL_WB),
+      L_WL_WAIT + 1: uc_probe(UNITS_LANES, 5'(SLOT_WL_DQS), CMD_WL_PULSE),
+      L_WL_WAIT + 2: uc_branch(OP_JMP, L_WL_WAIT),
+      L_WL_WB: uc_eye_wb(UNITS_LANES, 5'(SLOT_WL_DQS), 1'b1),
+      L_WL_WB + 1: uc_mrw(MRT_WL_EXIT, PAT_NONE, 1'b0),
+      L_WL_WB + 2: uc_plain(OP_STEP_END),
+
+      // read gate
       L_GATE: uc_step(STEP_GATE, L_RD_DQ),
-      L_GATE + 1: uc_slot(OP_TRD_LANES, 5'(SLOT_GATE)),
+      L_GATE + 1: uc_units(OP_TRD_UNITS, UNITS_LANES, 5'(SLOT_GATE)),
       L_GATE + 2: uc_mrw(MRT_RDQCAL_LO, PAT_LO, 1'b0),
       L_GATE + 3: uc_mrw(MRT_RDQCAL_HI, PAT_HI, 1'b0),
       L_GATE + 4: uc_mrw(MRT_RDQCAL_INV, PAT_INV, 1'b0),
       L_GATE + 5: uc_plain(OP_PAT_LOAD),
-      L_GATE + 6: uc_plain(OP_EYE_START),
+      L_GATE + 6: uc_units(OP_EYE_START, UNITS_LANES, 5'(SLOT_GATE)),
       L_GATE_WAIT: uc_branch(OP_EYE_WAIT, L_GATE_WB),
-      L_GATE_WAIT + 1: uc_probe(5'(SLOT_GATE), CMD_GATE_PROBE),
+      L_GATE_WAIT + 1: uc_probe(UNITS_LANES, 5'(SLOT_GATE), CMD_GATE_PROBE),
       L_GATE_WAIT + 2: uc_branch(OP_JMP, L_GATE_WAIT),
-      L_GATE_WB: uc_slot(OP_EYE_WB, 5'(SLOT_GATE)),
+      L_GATE_WB: uc_eye_wb(UNITS_LANES, 5'(SLOT_GATE), 1'b0),
       L_GATE_WB + 1: uc_plain(OP_STEP_END),
 
-      // steps not built yet, an enabled one only runs its timer
+      // read DQ deskew
       L_RD_DQ: uc_step(STEP_RD_DQ, L_RD_2D),
-      L_RD_DQ + 1: uc_plain(OP_STEP_END),
+      L_RD_DQ + 1: uc_units(OP_TRD_UNITS, UNITS_BITS, 5'(SLOT_RD_DQ0)),
+      L_RD_DQ + 2: uc_mrw(MRT_RDQCAL_LO, PAT_LO, 1'b0),
+      L_RD_DQ + 3: uc_mrw(MRT_RDQCAL_HI, PAT_HI, 1'b0),
+      L_RD_DQ + 4: uc_mrw(MRT_RDQCAL_INV, PAT_INV, 1'b0),
+      L_RD_DQ + 5: uc_plain(OP_PAT_LOAD),
+      L_RD_DQ + 6: uc_units(OP_EYE_START, UNITS_BITS, 5'(SLOT_RD_DQ0)),
+      L_RD_DQ_WAIT: uc_branch(OP_EYE_WAIT, L_RD_DQ_WB),
+      L_RD_DQ_WAIT + 1: uc_probe(UNITS_BITS, 5'(SLOT_RD_DQ0), CMD_RDQ_CAL),
+      L_RD_DQ_WAIT + 2: uc_branch(OP_JMP, L_RD_DQ_WAIT),
+      L_RD_DQ_WB: uc_eye_wb(UNITS_BITS, 5'(SLOT_RD_DQ0), 1'b0),
+      L_RD_DQ_WB + 1: uc_plain(OP_STEP_END),
+
+      // read 2D, receiver Vref per lane
       L_RD_2D: uc_step(STEP_RD_2D, L_WR_DQ),
-      L_RD_2D + 1: uc_plain(OP_STEP_END),
+      L_RD_2D + 1: uc_units(OP_TRD_UNITS, UNITS_BITS, 5'(SLOT_RD_DQ0)),
+      L_RD_2D + 2: uc_units(OP_TRD_VREF, UNITS_LANES, 5'(SLOT_RD_VREF)),
+      L_RD_2D + 3: uc_mrw(MRT_RDQCAL_LO, PAT_LO, 1'b0),
+      L_RD_2D + 4: uc_mrw(MRT_RDQCAL_HI, PAT_HI, 1'b0),
+      L_RD_2D + 5: uc_mrw(MRT_RDQCAL_INV, PAT_INV, 1'b0),
+      L_RD_2D + 6: uc_plain(OP_PAT_LOAD),
+      L_RD_2D + 7: uc_units(OP_VREF_START, UNITS_LANES, 5'(SLOT_RD_VREF)),
+      L_RD_POINT: uc_branch(OP_VREF_WAIT, L_RD_FINAL),
+      L_RD_POINT + 1: uc_slot(OP_VREF_TWR, 5'(SLOT_RD_VREF)),
+      L_RD_POINT + 2: uc_plain(OP_VREF_ACK),
+      L_RD_POINT_WAIT: uc_branch(OP_EYE_WAIT, L_RD_POINT),
+      L_RD_POINT_WAIT + 1: uc_probe(UNITS_BITS, 5'(SLOT_RD_DQ0), CMD_RDQ_CAL),
+      L_RD_POINT_WAIT + 2: uc_branch(OP_JMP, L_RD_POINT_WAIT),
+      L_RD_FINAL: uc_units(OP_VREF_WB, UNITS_LANES, 5'(SLOT_RD_VREF)),
+      L_RD_FINAL + 1: uc_units(OP_EYE_START, UNITS_BITS, 5'(SLOT_RD_DQ0)),
+      L_RD_FINAL_WAIT: uc_branch(OP_EYE_WAIT, L_RD_FINAL_WB),
+      L_RD_FINAL_WAIT + 1: uc_probe(UNITS_BITS, 5'(SLOT_RD_DQ0), CMD_RDQ_CAL),
+      L_RD_FINAL_WAIT + 2: uc_branch(OP_JMP, L_RD_FINAL_WAIT),
+      L_RD_FINAL_WB: uc_eye_wb(UNITS_BITS, 5'(SLOT_RD_DQ0), 1'b0),
+      L_RD_FINAL_WB + 1: uc_plain(OP_STEP_END),
+
+      // write DQ eye through the DRAM FIFO
       L_WR_DQ: uc_step(STEP_WR_DQ, L_WR_2D),
-      L_WR_DQ + 1: uc_plain(OP_STEP_END),
+      L_WR_DQ + 1: uc_units(OP_TRD_UNITS, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_WR_DQ + 2: uc_units(OP_EYE_START, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_WR_DQ_WAIT: uc_branch(OP_EYE_WAIT, L_WR_DQ_WB),
+      L_WR_DQ_WAIT + 1: uc_probe(UNITS_BITS, 5'(SLOT_WR_DQ0), CMD_FIFO_WR),
+      L_WR_DQ_WAIT + 2: uc_branch(OP_JMP, L_WR_DQ_WAIT),
+      L_WR_DQ_WB: uc_eye_wb(UNITS_BITS, 5'(SLOT_WR_DQ0), 1'b0),
+      L_WR_DQ_WB + 1: uc_plain(OP_STEP_END),
+
+      // write 2D, DRAM write Vref of the channel
       L_WR_2D: uc_step(STEP_WR_2D, L_OSC),
-      L_WR_2D + 1: uc_plain(OP_STEP_END),
+      L_WR_2D + 1: uc_units(OP_TRD_UNITS, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_WR_2D + 2: uc_units(OP_TRD_VREF, UNITS_ONE, 5'(SLOT_WR_VREF)),
+      L_WR_2D + 3: uc_units(OP_VREF_START, UNITS_ONE, 5'(SLOT_WR_VREF)),
+      L_WR_POINT: uc_branch(OP_VREF_WAIT, L_WR_FINAL),
+      L_WR_POINT + 1: uc_plain(OP_VREF_CODE),
+      L_WR_POINT + 2: uc_mrw(MRT_WR_VREF, PAT_NONE, 1'b1),
+      L_WR_POINT + 3: uc_wait(WAIT_SETTLE),
+      L_WR_POINT + 4: uc_plain(OP_VREF_ACK),
+      L_WR_POINT_WAIT: uc_branch(OP_EYE_WAIT, L_WR_POINT),
+      L_WR_POINT_WAIT + 1: uc_probe(UNITS_BITS, 5'(SLOT_WR_DQ0), CMD_FIFO_WR),
+      L_WR_POINT_WAIT + 2: uc_branch(OP_JMP, L_WR_POINT_WAIT),
+      L_WR_FINAL: uc_units(OP_VREF_WB, UNITS_ONE, 5'(SLOT_WR_VREF)),
+      L_WR_FINAL + 1: uc_mrw(MRT_WR_VREF, PAT_NONE, 1'b1),
+      L_WR_FINAL + 2: uc_wait(WAIT_SETTLE),
+      L_WR_FINAL + 3: uc_units(OP_EYE_START, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_WR_FINAL_WAIT: uc_branch(OP_EYE_WAIT, L_WR_FINAL_WB),
+      L_WR_FINAL_WAIT + 1: uc_probe(UNITS_BITS, 5'(SLOT_WR_DQ0), CMD_FIFO_WR),
+      L_WR_FINAL_WAIT + 2: uc_branch(OP_JMP, L_WR_FINAL_WAIT),
+      L_WR_FINAL_WB: uc_eye_wb(UNITS_BITS, 5'(SLOT_WR_DQ0), 1'b0),
+      L_WR_FINAL_WB + 1: uc_plain(OP_STEP_END),
+
+      // oscillator baseline
       L_OSC: uc_step(STEP_OSC, L_CH_NEXT),
-      L_OSC + 1: uc_plain(OP_STEP_END),
+      L_OSC + 1: uc_cmd(CMD_OSC_START),
+      L_OSC + 2: uc_wait(WAIT_OSC),
+      L_OSC + 3: uc_mrr(MRT_OSC_LSB, PAT_LO),
+      L_OSC + 4: uc_mrr(MRT_OSC_MSB, PAT_HI),
+      L_OSC + 5: uc_plain(OP_OSC_WORD),
+      L_OSC + 6: uc_twr(5'(SLOT_OSC_BASE), TWR_WORD),
+      L_OSC + 7: uc_plain(OP_STEP_END),
 
       // next channel
       L_CH_NEXT: uc_branch(OP_CH_LOOP, L_TRAIN),
@@ -166,6 +363,15 @@ package mrw_ucode_pkg;
       L_RESTORE + 4: uc_branch(OP_CH_LOOP, L_RESTORE),
       L_RESTORE + 5: uc_plain(OP_WAIT),
       L_RESTORE + 6: uc_plain(OP_JOB_END),
+
+      // DRIFT MEASUREMENT, commands only inside the channel's window
+      L_DRIFT: uc_slot(OP_TRD_WORD, 5'(SLOT_OSC_BASE)),
+      L_DRIFT + 1: uc_units(OP_TRD_UNITS, UNITS_LANES, 5'(SLOT_WR_OFS)),
+      L_DRIFT + 2: uc_cmd(CMD_OSC_START),
+      L_DRIFT + 3: uc_wait(WAIT_OSC),
+      L_DRIFT + 4: uc_mrr(MRT_OSC_LSB, PAT_LO),
+      L_DRIFT + 5: uc_mrr(MRT_OSC_MSB, PAT_HI),
+      L_DRIFT + 6: uc_plain(OP_JOB_END),
       default: uc_plain(OP_JOB_END)
   };
   // verilog_format: on
