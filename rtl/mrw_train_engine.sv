@@ -41,6 +41,7 @@ module mrw_train_engine
     output job_status_e              eng_dfi_job_status,
     output logic        [       1:0] eng_dfi_timeout_ch,
     output logic        [       7:0] eng_dfi_step_err,
+    output logic                     eng_regs_osc_reject,
     output logic        [      63:0] eng_ls_signature
 );
 
@@ -116,10 +117,6 @@ module mrw_train_engine
   logic       [OSC_COUNT_W-1:0]           seq_drift_osc_count;
   trim_data_t                             seq_drift_osc_base;
   trim_data_t [LANES_PER_CH-1:0]          seq_drift_osc_ofs;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The reject flag has no engine output yet
-  logic                                   drift_eng_osc_reject;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [15:0] seq_eng_signature;
   logic [15:0] drift_eng_signature;
@@ -317,7 +314,7 @@ module mrw_train_engine
       .eng_drv_delta       (eng_drv_delta),
       .eng_dfi_step_pending(eng_dfi_step_pending),
       .eng_dfi_phyupd_req  (eng_dfi_phyupd_req),
-      .drift_eng_osc_reject(drift_eng_osc_reject),
+      .drift_eng_osc_reject(eng_regs_osc_reject),
       .drift_eng_signature (drift_eng_signature)
   );
 
