@@ -383,22 +383,31 @@
     return int'(word[15:8]) * T + int'(word[7:0]);
   endfunction
 
-  // Trained words of every channel against the true centres of the C routine; a channel
-  // is a hit when every word is within 2 taps
+  // The RTL's trained words, read through the active window, against the true centres
+  // of the C routine; a channel is a hit when every trained word is within 2 taps
   task automatic check_centring(int f);
-    real    centre   [32];
-    real    err;
-    real    worst;
-    int     mask;
-    int     vref;
-    string  where;
+    real         centre[32];
+    real         err;
+    real         worst;
+    int          mask;
+    int          vref;
+    string       where;
+    logic [31:0] data;
+    logic [15:0] word   [SLOTS];
     for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        word[slot] = 16'h0;
+        if (slot_defined(slot)) begin
+          apb_read(active_addr(ch, slot), data);
+          word[slot] = data[15:0];
+        end
+      end
       worst = 0.0;
       where = "";
       if (tr_step_en[f][0]) begin
-        vref = int'(exp_word[f][ch][SLOT_CA_VREF][6:0]);
+        vref = int'(word[SLOT_CA_VREF][6:0]);
         mask = mrw_model_true_centers(ch, 0, vref, centre);
-        err  = real'(linear_of(exp_word[f][ch][SLOT_CA_DLY])) - centre[0];
+        err  = real'(linear_of(word[SLOT_CA_DLY])) - centre[0];
         if (err < 0) err = -err;
         if (err > worst) begin
           worst = err;
@@ -410,7 +419,7 @@
         base = lane * SLOTS_PER_LANE;
         if (tr_step_en[f][1]) begin
           mask = mrw_model_true_centers(ch, 1, 0, centre);
-          err  = real'(linear_of(exp_word[f][ch][base+SLOT_WL_DQS])) - centre[lane];
+          err  = real'(linear_of(word[base+SLOT_WL_DQS])) - centre[lane];
           if (err < 0) err = -err;
           if (err > worst) begin
             worst = err;
@@ -419,7 +428,7 @@
         end
         if (tr_step_en[f][2]) begin
           mask = mrw_model_true_centers(ch, 2, 0, centre);
-          err  = real'(linear_of(exp_word[f][ch][base+SLOT_GATE])) - centre[lane];
+          err  = real'(linear_of(word[base+SLOT_GATE])) - centre[lane];
           if (err < 0) err = -err;
           if (err > worst) begin
             worst = err;
@@ -427,11 +436,10 @@
           end
         end
         if (tr_step_en[f][3] || tr_step_en[f][4]) begin
-          vref = int'(exp_word[f][ch][base+SLOT_RD_VREF][6:0]);
+          vref = int'(word[base+SLOT_RD_VREF][6:0]);
           mask = mrw_model_true_centers(ch, 3, vref, centre);
           for (int bit_index = 0; bit_index < 8; bit_index++) begin
-            err = real'(linear_of(exp_word[f][ch][base+SLOT_RD_DQ0+bit_index])) -
-                centre[lane*8+bit_index];
+            err = real'(linear_of(word[base+SLOT_RD_DQ0+bit_index])) - centre[lane*8+bit_index];
             if (err < 0) err = -err;
             if (err > worst) begin
               worst = err;
@@ -440,11 +448,10 @@
           end
         end
         if (tr_step_en[f][5] || tr_step_en[f][6]) begin
-          vref = int'(exp_word[f][ch][SLOT_WR_VREF][6:0]);
+          vref = int'(word[SLOT_WR_VREF][6:0]);
           mask = mrw_model_true_centers(ch, 5, vref, centre);
           for (int bit_index = 0; bit_index < 8; bit_index++) begin
-            err = real'(linear_of(exp_word[f][ch][base+SLOT_WR_DQ0+bit_index])) -
-                centre[lane*8+bit_index];
+            err = real'(linear_of(word[base+SLOT_WR_DQ0+bit_index])) - centre[lane*8+bit_index];
             if (err < 0) err = -err;
             if (err > worst) begin
               worst = err;
@@ -526,11 +533,11 @@
 
   // Full training whose centres feed the centring statistic; CENTRING_SEED sets the seed of
   // channel 0 and the others follow it
-  task automatic test_train_centring();
+  task automatic test_train_centring(int step_en);
     int unsigned base;
     if ($value$plusargs("CENTRING_SEED=%d", base))
       for (int ch = 0; ch < NUM_CH; ch++) dram.set_channel_seed(ch, base + ch);
-    boot_train(1, 8'hFF);
+    boot_train(1, step_en);
     train_job(0, 1);
     check_job(0);
     check_centring(0);
@@ -759,7 +766,7 @@
       "train_switch": test_train_switch();
       "train_restore": test_train_restore();
       "train_time": test_train_time();
-      "train_centring": test_train_centring();
+      "train_centring": test_train_centring(steps);
       default: ran = 1'b0;
     endcase
   endtask

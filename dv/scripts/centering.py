@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+LINE_RE = re.compile(r"^centring: channel seed (\d+) (hit|miss) worst ([0-9.]+) taps(?: at (.*))?$")
+TARGET = 0.95
+WITHIN = 2.0
+
+
+def make_env():
+    env = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        env.pop(name, None)
+    return env
+
+
+def read_c_files(path):
+    files = []
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            text = raw.strip()
+            if text and not text.startswith("#"):
+                if not os.path.isfile(text):
+                    raise FileNotFoundError(f"C file {text} listed in {path} does not exist")
+                files.append(text)
+    return files
+
+
+def run_one(index, args, c_files):
+    seed = args.first_seed + index
+    channel_seed = args.first_channel_seed + args.channels_per_run * index
+    log_path = os.path.join(args.out, f"train_centring_{seed}.log")
+    command = ["make", "--no-print-directory", "-f", "tools/flow.mk", "sim-run",
+               f"RTL_F={args.rtl_f}", f"TB_DIR={args.tb_dir}", f"C_FILES={' '.join(c_files)}",
+               "TB=mrw_tb", "NAME=train_centring", f"SEED={seed}", "RANDINIT=", "PARAMS=",
+               f"PLUSARGS=+CENTRING_SEED={channel_seed} {args.plusargs}".strip()]
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write("# " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, env=make_env(),
+                                    timeout=args.timeout, check=False)
+            rc = result.returncode
+        except subprocess.TimeoutExpired:
+            rc = None
+    channels = []
+    passed = False
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            match = LINE_RE.match(line)
+            if match:
+                channels.append((int(match.group(1)), float(match.group(3)), match.group(4) or ""))
+            if line.strip() == "TEST PASSED":
+                passed = True
+    if rc is None:
+        problem = "wall-clock limit reached"
+    elif rc != 0:
+        problem = f"exit code {rc}"
+    elif not passed:
+        problem = "no TEST PASSED line"
+    elif len(channels) != args.channels_per_run:
+        problem = f"{len(channels)} centring lines, expected {args.channels_per_run}"
+    else:
+        problem = ""
+    return seed, log_path, channels, problem
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Centring statistic of seeded channels.")
+    parser.add_argument("--runs", type=int, default=100)
+    parser.add_argument("--channels-per-run", type=int, default=2,
+                        help="NUM_CH of the default build")
+    parser.add_argument("--first-seed", type=int, default=5001)
+    parser.add_argument("--first-channel-seed", type=int, default=100000)
+    parser.add_argument("--c-list", default="dv/model/model.f")
+    parser.add_argument("--rtl-f", default="rtl/mrw.f")
+    parser.add_argument("--tb-dir", default="dv")
+    parser.add_argument("--out", default="build/centering")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--plusargs", default="", help="extra plusargs of every run")
+    args = parser.parse_args()
+
+    try:
+        c_files = read_c_files(args.c_list)
+    except OSError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 2
+    os.makedirs(args.out, exist_ok=True)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(lambda index: run_one(index, args, c_files), range(args.runs)))
+
+    total = 0
+    hits = 0
+    misses = []
+    broken = []
+    for seed, log_path, channels, problem in results:
+        if problem:
+            broken.append((seed, log_path, problem))
+        for channel_seed, worst, where in channels:
+            total += 1
+            if worst <= WITHIN:
+                hits += 1
+            else:
+                misses.append((channel_seed, worst, where, seed))
+
+    expected = args.runs * args.channels_per_run
+    lines = [f"centering: {hits} of {total} channels within {WITHIN:.0f} taps "
+             f"({100.0 * hits / total if total else 0.0:.1f}%), target {100 * TARGET:.0f}% "
+             f"of {expected}"]
+    for channel_seed, worst, where, seed in sorted(misses):
+        lines.append(f"miss: channel seed {channel_seed} (run seed {seed}), worst {worst:.1f} taps at {where}")
+    for seed, log_path, problem in broken:
+        lines.append(f"run failed: seed {seed}, {problem}, {log_path}")
+    report = "\n".join(lines)
+    with open(os.path.join(args.out, "centering.txt"), "w", encoding="utf-8") as handle:
+        handle.write(report + "\n")
+    print(report)
+
+    # Channels of a failed run are not counted, so a failed run fails the target
+    if broken or total < expected or hits < TARGET * expected:
+        print("centering: FAILED")
+        return 1
+    print("centering: PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
