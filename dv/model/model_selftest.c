@@ -1,6 +1,7 @@
 #include "mrw_model.h"
 
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 static int failures;
@@ -379,6 +380,828 @@ static void test_eye(void)
     }
 }
 
+
+/* ------------------------------------------------------------------ */
+/* EYE SEARCH WITH RESCANS                                            */
+/* ------------------------------------------------------------------ */
+
+static int window_lo[32];
+static int window_hi[32];
+
+static int pass_windows(int unit, int position, int command)
+{
+    (void)command;
+    return position >= window_lo[unit] && position <= window_hi[unit];
+}
+
+static void set_window(int unit, int lo, int hi)
+{
+    window_lo[unit] = lo;
+    window_hi[unit] = hi;
+}
+
+static void test_rescan(void)
+{
+    int center[32];
+    int left[32];
+    int right[32];
+    int found;
+    int i;
+
+    mrw_model_build(2, 2, 64, 4);
+    for (i = 0; i < 32; i++)
+        set_window(i, 1, 0);
+
+    /*
+     * Narrow eye 13..18, S 8, F 2, N 8. A run needs max(1, ceil(2 / 8)) = 1 point, and
+     * coarse point 16 passes, so the first pass finds it. Left scan 9..17 gives 13, right
+     * scan 15..23 gives 18, centre 15. 8 + 9 + 9 probes.
+     */
+    set_window(0, 13, 18);
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 2, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("narrow 13 found", found, 1);
+    expect_int("narrow 13 centre", center[0], 15);
+    expect_int("narrow 13 pass", mrw_model_eye_pass_index(), 0);
+    expect_int("narrow 13 probes", probe_count, 26);
+
+    /*
+     * Narrow eye 17..22 lies between coarse points 16 and 24, so nothing passes in the
+     * first pass. The rescan has S' 4 and N' 15 (0..56), where only 20 passes. Left scan
+     * 17..21 (S' + F - 1 = 5 points) gives 17, right scan 19..23 gives 22, centre 19.
+     * 8 + 15 + 5 + 5 probes.
+     */
+    set_window(0, 17, 22);
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 2, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("narrow 17 found", found, 1);
+    expect_int("narrow 17 centre", center[0], 19);
+    expect_int("narrow 17 pass", mrw_model_eye_pass_index(), 1);
+    expect_int("narrow 17 probes", probe_count, 33);
+    expect_int("narrow 17 rescan first", probes[8].pos0, 0);
+    expect_int("narrow 17 rescan last", probes[22].pos0, 56);
+    expect_int("narrow 17 left first", probes[23].pos0, 17);
+    expect_int("narrow 17 right first", probes[28].pos0, 19);
+    mrw_model_eye_edges(left, right);
+    expect_int("narrow 17 left", left[0], 17);
+    expect_int("narrow 17 right", right[0], 22);
+
+    /* Without rescans the same eye is not found: 8 coarse probes only */
+    mrw_model_eye_begin(1, 0x1, 0x0000, 8, 8, 2, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("narrow 17 no rescan", found, 0);
+    expect_int("narrow 17 no rescan probes", probe_count, 8);
+
+    /*
+     * Unit 0 at 20..45 is found in the first pass (left 20, right 45), unit 1 at 17..22
+     * only in the rescan, whose coarse probes hold unit 1 alone and stay uniform.
+     */
+    set_window(0, 20, 45);
+    set_window(1, 17, 22);
+    mrw_model_eye_begin_rescan(2, 0x3, 0x0000, 8, 8, 2, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("two found", found, 0x3);
+    expect_int("two centre 0", center[0], 32);
+    expect_int("two centre 1", center[1], 19);
+    mrw_model_eye_edges(left, right);
+    expect_int("two left 0", left[0], 20);
+    expect_int("two right 0", right[0], 45);
+    /* pass 0: coarse 8, left 9 (k1 = 3, 17..25), right 9 (40..48) */
+    expect_int("two rescan mask", probes[26].mask, 0x2);
+    expect_int("two rescan uniform", probes[26].uniform, 1);
+    expect_int("two probes", probe_count, 26 + 25);
+
+    /*
+     * S 4, F 9, eye 10..17 (8 taps). Pass 0 needs 3 points and sees 12, 16. Pass 1 (S 2,
+     * N 15) needs 5 and sees 10..16 (4 points). Pass 2 (S 1, N 29) needs 9 and sees 8.
+     * S is then 1, so the search ends with nothing found: 8 + 15 + 29 coarse probes.
+     */
+    set_window(0, 10, 17);
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 4, 8, 9, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("short run found", found, 0);
+    expect_int("short run pass", mrw_model_eye_pass_index(), 2);
+    expect_int("short run probes", probe_count, 52);
+
+    /* N' is capped at 255: N 200 gives 399 */
+    set_window(0, 1, 0);
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 2, 200, 1, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("cap probes", probe_count, 200 + 255);
+
+    /*
+     * T 100, eye 180..230 straddles the UI boundary at 200. S 8, N 32, F 4: coarse passes
+     * 184..224, left scan 177..187 gives 180, right scan 221..231 gives 230.
+     * Centre 205 = 2 UI + 5 taps, edges 1 UI + 80 and 2 UI + 30.
+     */
+    mrw_model_build(2, 2, 100, 4);
+    set_window(0, 180, 230);
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 32, 4, 1, 1);
+    found = run_search(100, 1, pass_windows, center);
+    expect_int("straddle found", found, 1);
+    expect_int("straddle centre", center[0], 0x0205);
+    mrw_model_eye_edges(left, right);
+    expect_int("straddle left", left[0], 0x0150);
+    expect_int("straddle right", right[0], 0x021E);
+    mrw_model_build(2, 2, 64, 4);
+}
+
+/* ------------------------------------------------------------------ */
+/* VREF GRID                                                          */
+/* ------------------------------------------------------------------ */
+
+/* Offer one point with group widths w0 and w1 (every unit of a group alike) */
+static void grid_point(int w0, int w1)
+{
+    int left[32] = {0};
+    int right[32] = {0};
+    int found = 0;
+    int u;
+    for (u = 0; u < 16; u++) {
+        int width = u < 8 ? w0 : w1;
+        if (width > 0) {
+            found |= 1 << u;
+            left[u] = 0x0100;
+            right[u] = 0x0100 + width - 1;
+        }
+    }
+    mrw_model_vref_point(found, left, right);
+}
+
+static void test_grid(void)
+{
+    int dflt[4] = {0x30, 0x31, 0, 0};
+    int code[4];
+    int groups;
+    int uniform;
+    int unit_en;
+    int halve;
+    int i;
+    static const int fine_codes[6] = {34, 36, 38, 42, 44, 46};
+
+    mrw_model_build(2, 2, 64, 4);
+
+    /*
+     * Two lanes, coarse 32, 40, 48. Lane 0 scores 10, 20, 20: the tie keeps 40. Lane 1
+     * scores 0 everywhere, so the coarse grid is repeated with lane 1 alone and halved
+     * searches; it scores 5, 7, 7 there and keeps 40. Fine grid q = 2 around 40 for both
+     * lanes, halved: 34, 36, 38, 42, 44, 46, both lanes at one code. Lane 0 ties 20 at 44
+     * and keeps 40; lane 1 scores 9 at 36 and takes it.
+     */
+    mrw_model_vref_begin(2, 1, 32, 8, 3, dflt);
+    for (i = 0; i < 3; i++) {
+        expect_int("grid coarse", mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve), 1);
+        expect_int("grid coarse code", code[0], 32 + 8 * i);
+        expect_int("grid coarse code 1", code[1], 32 + 8 * i);
+        expect_int("grid coarse groups", groups, 0x3);
+        expect_int("grid coarse uniform", uniform, 1);
+        expect_int("grid coarse units", unit_en, 0xFFFF);
+        expect_int("grid coarse halve", halve, 0);
+        grid_point(i == 0 ? 10 : 20, 0);
+    }
+    for (i = 0; i < 3; i++) {
+        expect_int("grid repeat", mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve), 1);
+        expect_int("grid repeat code", code[1], 32 + 8 * i);
+        expect_int("grid repeat groups", groups, 0x2);
+        expect_int("grid repeat uniform", uniform, 1);
+        expect_int("grid repeat units", unit_en, 0xFF00);
+        expect_int("grid repeat halve", halve, 1);
+        grid_point(0, i == 0 ? 5 : 7);
+    }
+    for (i = 0; i < 6; i++) {
+        expect_int("grid fine", mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve), 1);
+        expect_int("grid fine code 0", code[0], fine_codes[i]);
+        expect_int("grid fine code 1", code[1], fine_codes[i]);
+        expect_int("grid fine groups", groups, 0x3);
+        expect_int("grid fine uniform", uniform, 1);
+        expect_int("grid fine halve", halve, 1);
+        grid_point(fine_codes[i] == 44 ? 20 : 3, fine_codes[i] == 36 ? 9 : 2);
+    }
+    expect_int("grid done", mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve), 0);
+    expect_int("grid found", mrw_model_vref_result(code), 0x3);
+    expect_int("grid choice 0", code[0], 40);
+    expect_int("grid choice 1", code[1], 36);
+
+    /*
+     * One group, coarse 124 and 128 clamped to 127. The best is 127, q = max(1, 4 / 4) = 1,
+     * so the fine codes are 124, 125, 126, 127, 127, 127.
+     */
+    {
+        static const int high_codes[6] = {124, 125, 126, 127, 127, 127};
+        mrw_model_vref_begin(2, 0, 124, 4, 2, dflt);
+        mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve);
+        expect_int("clamp coarse 0", code[0], 124);
+        grid_point(4, 4);
+        mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve);
+        expect_int("clamp coarse 1", code[0], 127);
+        expect_int("clamp units", unit_en, 0xFFFF);
+        grid_point(6, 6);
+        for (i = 0; i < 6; i++) {
+            mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve);
+            expect_int("clamp fine high", code[0], high_codes[i]);
+            expect_int("clamp fine halve", halve, 0);
+            grid_point(1, 1);
+        }
+        expect_int("clamp choice", mrw_model_vref_result(code), 1);
+        expect_int("clamp code", code[0], 127);
+    }
+
+    /* Code 1, step 8: fine q = 2 gives -5, -3, -1 clamped to 0, then 3, 5, 7 */
+    {
+        static const int low_codes[6] = {0, 0, 0, 3, 5, 7};
+        mrw_model_vref_begin(1, 0, 1, 8, 1, dflt);
+        mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve);
+        expect_int("clamp low units", unit_en, 0xFF);
+        grid_point(3, 0);
+        for (i = 0; i < 6; i++) {
+            mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve);
+            expect_int("clamp fine low", code[0], low_codes[i]);
+            grid_point(0, 0);
+        }
+        expect_int("clamp low choice", mrw_model_vref_result(code), 1);
+        expect_int("clamp low code", code[0], 1);
+    }
+
+    /* No open point anywhere: the repeat runs, no fine grid, defaults kept */
+    mrw_model_vref_begin(2, 1, 10, 10, 2, dflt);
+    for (i = 0; i < 4; i++) {
+        expect_int("closed point", mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve), 1);
+        grid_point(0, 0);
+    }
+    expect_int("closed done", mrw_model_vref_next(code, &groups, &uniform, &unit_en, &halve), 0);
+    expect_int("closed found", mrw_model_vref_result(code), 0);
+    expect_int("closed code 0", code[0], 0x30);
+    expect_int("closed code 1", code[1], 0x31);
+}
+
+/* ------------------------------------------------------------------ */
+/* FIFO DATA                                                          */
+/* ------------------------------------------------------------------ */
+
+static int transfers_byte(int pattern, int dq, int first)
+{
+    int value = 0;
+    int i;
+    for (i = 0; i < 8; i++)
+        value |= mrw_model_fifo_bit(pattern, dq, first + i) << i;
+    return value;
+}
+
+static void test_fifo(void)
+{
+    int beat[8];
+
+    /*
+     * PRBS7 of DQ 0, seed 0x7F: the taps s[6] ^ s[5] stay 0 while the ones shift out, so
+     * transfers 0..5 are 0 and transfer 6 is 1 (state 1000000 -> 0000001). That one sits
+     * in s[5] after transfer 11, so transfers 12 and 13 are 1 and the rest 0.
+     * Transfers 0..7 = 0x40, 8..15 = 0x30.
+     */
+    expect_int("prbs7 dq0 0..7", transfers_byte(0, 0, 0), 0x40);
+    expect_int("prbs7 dq0 8..15", transfers_byte(0, 0, 8), 0x30);
+
+    /* DQ 5, seed 0x7F ^ 0x14 = 1101011: transfers 0 1 1 1 1 0 1 1, byte 0xDE */
+    expect_int("prbs7 dq5 0..7", transfers_byte(0, 5, 0), 0xDE);
+
+    /* PRBS15 of DQ 0, seed 0x7FFF: 14 zeros, a one at transfer 14, then 0 */
+    expect_int("prbs15 dq0 0..7", transfers_byte(1, 0, 0), 0x00);
+    expect_int("prbs15 dq0 8..15", transfers_byte(1, 0, 8), 0x40);
+
+    /* Aggressor: lane 0 carries DQ 0's PRBS7, pass 0 inverts bit 0, pass 1 bit 1 */
+    expect_int("aggressor dq0 pass 0", transfers_byte(2, 0, 0), 0xBF);
+    expect_int("aggressor dq1 pass 0", transfers_byte(2, 1, 0), 0x40);
+    expect_int("aggressor dq1 pass 1", transfers_byte(2, 1, 16), transfers_byte(0, 0, 16) ^ 0xFF);
+    expect_int("aggressor dq9 pass 1", transfers_byte(2, 9, 16), transfers_byte(0, 8, 16) ^ 0xFF);
+    expect_int("aggressor dq10 pass 1", transfers_byte(2, 10, 16), transfers_byte(0, 8, 16));
+
+    /* Beat layout: bit dq * 8 + t, DQ 5 in bits 47:40 */
+    mrw_model_fifo_beat(0, 2, 0, 0, beat);
+    expect_int("beat dq0", beat[0] & 0xFF, 0x40);
+    expect_int("beat dq5", (beat[1] >> 8) & 0xFF, 0xDE);
+    expect_int("beat above 16 DQ", beat[4], 0);
+    mrw_model_fifo_beat(0, 2, 0, 1, beat);
+    expect_int("beat 1 dq0", beat[0] & 0xFF, 0x30);
+
+    expect_int("cbt even", mrw_model_cbt_opcode(0), 0x5A);
+    expect_int("cbt odd", mrw_model_cbt_opcode(1), 0xA5);
+    expect_int("cbt pass 2", mrw_model_cbt_opcode(2), 0x5A);
+}
+
+
+/* ------------------------------------------------------------------ */
+/* TRAINING JOB                                                       */
+/* ------------------------------------------------------------------ */
+
+#define EV_END 0
+#define EV_TRIM 1
+#define EV_CMD 2
+#define EV_RESULT 3
+#define EV_STEP 4
+
+/* A device that answers from windows, tracking the trims from the job's own events */
+typedef struct {
+    int lanes;
+    int taps;
+    int trim[128];     /* linear position or code per slot */
+    int wr_vref;       /* code of the last write Vref MRW */
+    int wr_vref_addr;
+    int lo[9][32];     /* no-jitter window per step and unit at the best Vref */
+    int hi[9][32];
+    int vopt[4];       /* Vref with the widest eye, per group */
+    int vref_2d;       /* 0 none, 4 RD_2D, 6 WR_2D */
+    int mrr[8];        /* MRR bytes, in order */
+    int mrr_next;
+} device_t;
+
+static device_t device;
+
+static int offset_kind(int offset)
+{
+    if (offset < 8)
+        return 0;
+    if (offset < 16)
+        return 8;
+    return offset;
+}
+
+static void device_trim(int mode, int slot, int data)
+{
+    int lane;
+    int value = (slot % 32 == 18 || slot % 32 == 22 || slot % 32 == 23) ? data & 0x7F
+                                                                       : linear(data, device.taps);
+    if (mode != 2) {
+        device.trim[slot] = value;
+        return;
+    }
+    for (lane = 0; lane < device.lanes; lane++) {
+        int s;
+        for (s = 0; s < 32; s++)
+            if (offset_kind(s) == offset_kind(slot % 32))
+                device.trim[32 * lane + s] = value;
+    }
+}
+
+/* Window half-width shrinks by one tap per Vref code away from the group's best code */
+static int device_pass(int step, int unit)
+{
+    int position;
+    int lo = device.lo[step][unit];
+    int hi = device.hi[step][unit];
+    int shrink = 0;
+    switch (step) {
+    case 0:
+        position = device.trim[21];
+        break;
+    case 1:
+        position = device.trim[32 * unit + 16];
+        break;
+    case 2:
+    case 8:
+        position = device.trim[32 * unit + 17];
+        step = 2;
+        lo = device.lo[2][unit];
+        hi = device.hi[2][unit];
+        break;
+    case 3:
+    case 4:
+        position = device.trim[32 * (unit / 8) + unit % 8];
+        if (step == 4) {
+            int code = device.trim[32 * (unit / 8) + 18];
+            shrink = abs(code - device.vopt[unit / 8]);
+        }
+        break;
+    default:
+        position = device.trim[32 * (unit / 8) + 8 + unit % 8];
+        if (step == 6)
+            shrink = abs(device.wr_vref - device.vopt[0]);
+        break;
+    }
+    return position >= lo + shrink && position <= hi - shrink;
+}
+
+static int device_units(int step)
+{
+    if (step == 0)
+        return 1;
+    if (step == 1 || step == 2 || step == 8)
+        return device.lanes;
+    return 8 * device.lanes;
+}
+
+typedef struct {
+    int type;
+    int ev[8];
+    int data[8];
+} event_t;
+
+static event_t events[20000];
+static int event_count;
+
+/* Run a job to its end, answering every result from the device */
+static void run_job(int fsp)
+{
+    event_count = 0;
+    mrw_model_job_begin_regs(fsp);
+    for (;;) {
+        event_t *e = &events[event_count < 19999 ? event_count : 19999];
+        e->type = mrw_model_job_next(e->ev, e->data);
+        event_count++;
+        if (e->type == EV_TRIM)
+            device_trim(e->ev[2], e->ev[3], e->ev[4]);
+        if (e->type == EV_CMD && e->ev[2] == 0 && e->ev[3] == device.wr_vref_addr)
+            device.wr_vref = e->ev[4] & 0x7F;
+        if (e->type == EV_RESULT) {
+            int value = 0;
+            if (e->ev[2] == 1) {
+                value = device.mrr[device.mrr_next++ & 7];
+            } else {
+                int u;
+                for (u = 0; u < device_units(e->ev[1]); u++)
+                    if (device_pass(e->ev[1], u))
+                        value |= 1 << u;
+            }
+            mrw_model_job_result(value);
+        }
+        if (e->type == EV_END || event_count > 200000)
+            break;
+    }
+}
+
+static void device_reset(int lanes, int taps)
+{
+    memset(&device, 0, sizeof(device));
+    device.lanes = lanes;
+    device.taps = taps;
+    device.wr_vref_addr = 0x0E;
+}
+
+/* Count events of one type, optionally of one command op or one trim slot */
+static int count_events(int type, int kind, int addr)
+{
+    int count = 0;
+    int i;
+    for (i = 0; i < event_count; i++)
+        if (events[i].type == type && (kind < 0 || events[i].ev[2] == kind) &&
+            (addr < 0 || events[i].ev[3] == addr))
+            count++;
+    return count;
+}
+
+static void setup_job_regs(int train_cfg, int eye_cfg, int scan_cfg)
+{
+    mrw_model_reg_write(0x044, train_cfg, 0xF);
+    mrw_model_reg_write(0x048, eye_cfg, 0xF);
+    mrw_model_reg_write(0x140, scan_cfg, 0xF);
+    mrw_model_reg_write(0x200 + 4 * 0, 0x0D01, 0xF); /* CBT_ENTER */
+    mrw_model_reg_write(0x200 + 4 * 1, 0x0D00, 0xF); /* CBT_EXIT */
+    mrw_model_reg_write(0x200 + 4 * 2, 0x0280, 0xF); /* WL_ENTER */
+    mrw_model_reg_write(0x200 + 4 * 3, 0x0200, 0xF); /* WL_EXIT */
+    mrw_model_reg_write(0x200 + 4 * 4, 0x0C80, 0xF); /* CA_VREF */
+    mrw_model_reg_write(0x200 + 4 * 5, 0x0E80, 0xF); /* WR_VREF */
+    mrw_model_reg_write(0x200 + 4 * 6, 0x2055, 0xF); /* RDQCAL_LO */
+    mrw_model_reg_write(0x200 + 4 * 7, 0x21AA, 0xF); /* RDQCAL_HI */
+    mrw_model_reg_write(0x200 + 4 * 8, 0x2001, 0xF); /* RDQCAL_INV */
+    mrw_model_reg_write(0x200 + 4 * 9, 0x2500, 0xF); /* OSC_LSB */
+    mrw_model_reg_write(0x200 + 4 * 10, 0x2600, 0xF); /* OSC_MSB */
+}
+
+static void expect_event(const char *what, int index, int type, int kind, int addr, int data)
+{
+    char name[96];
+    const event_t *e = &events[index];
+    snprintf(name, sizeof(name), "%s type", what);
+    expect_int(name, e->type, type);
+    snprintf(name, sizeof(name), "%s kind", what);
+    expect_int(name, e->ev[2], kind);
+    snprintf(name, sizeof(name), "%s addr", what);
+    expect_int(name, e->ev[3], addr);
+    snprintf(name, sizeof(name), "%s data", what);
+    expect_int(name, e->ev[4], data);
+}
+
+static void test_job_ca(void)
+{
+    int i;
+
+    /*
+     * One channel, one lane, CA only, P 3, SETTLE 8, S 8, F 2, N 4. CA eye 10..20: coarse
+     * 0, 8, 16, 24 passes at 16. Left scan 9..17 gives 10, right scan 15..23 gives 20,
+     * centre 15. Events: 2 MRWs, 22 probes of (write, 3 commands, 3 results), the result
+     * write, the exit MRW, the step end and the job end.
+     */
+    mrw_model_build(1, 1, 64, 2);
+    device_reset(1, 64);
+    device.lo[0][0] = 10;
+    device.hi[0][0] = 20;
+    setup_job_regs(0x00080301, 0x0208, 0x04);
+    run_job(0);
+
+    expect_int("ca events", event_count, 2 + 22 * 7 + 4);
+    expect_event("ca enter", 0, EV_CMD, 0, 0x0D, 0x01);
+    expect_event("ca vref", 1, EV_CMD, 0, 0x0C, 0x80 | 0x28);
+    expect_int("ca vref last", events[1].ev[5], 1);
+    for (i = 0; i < 4; i++)
+        expect_event("ca coarse write", 2 + 7 * i, EV_TRIM, 0, 21, 8 * i);
+    expect_event("ca pass 0", 3, EV_CMD, 6, 0, 0x5A);
+    expect_event("ca pass 1", 4, EV_CMD, 6, 0, 0xA5);
+    expect_event("ca pass 2", 5, EV_CMD, 6, 0, 0x5A);
+    expect_int("ca settle", events[3].ev[6], 8);
+    expect_int("ca pass 1 gap", events[4].ev[6], 0);
+    expect_int("ca pass index", events[5].ev[7], 2);
+    expect_int("ca result", events[6].type, EV_RESULT);
+    expect_event("ca left first", 2 + 7 * 4, EV_TRIM, 0, 21, 9);
+    expect_event("ca right first", 2 + 7 * 13, EV_TRIM, 0, 21, 15);
+    expect_event("ca centre", 2 + 7 * 22, EV_TRIM, 0, 21, 15);
+    expect_event("ca exit", 3 + 7 * 22, EV_CMD, 0, 0x0D, 0x00);
+    expect_event("ca step", 4 + 7 * 22, EV_STEP, 0, 0, 0);
+    expect_event("ca end", 5 + 7 * 22, EV_END, 0, 0, 0);
+    expect_int("ca word", mrw_model_job_word(0, 21), 15);
+    expect_int("ca sp valid", mrw_model_job_sp_valid(), 1);
+
+    /* No CA eye: nothing in any pass (S 8, 4, 2, 1), the default 0x0100 is written back */
+    device.lo[0][0] = 1;
+    device.hi[0][0] = 0;
+    run_job(0);
+    expect_int("ca none writes", count_events(EV_TRIM, 0, 21), 4 + 7 + 13 + 25 + 1);
+    expect_event("ca none result", event_count - 4, EV_TRIM, 0, 21, 0x0100);
+    expect_event("ca none step", event_count - 2, EV_STEP, 0, 0, 1);
+    expect_event("ca none end", event_count - 1, EV_END, 0, 0, 1);
+    expect_int("ca none status", mrw_model_job_train_status(), 0x0001);
+}
+
+static void test_job_wl_gate(void)
+{
+    /*
+     * Two lanes, WL and gate, P 1, S 16, F 4, N 8. WL lane 0 passes from 40 on (left edge
+     * 40), lane 1 from 75 on (0x010B): coarse 0..112, left scans of 19 probes each, right
+     * scans of 19. Gate, R0 1 UI, S = T = 64, N 4: lane 0 passes 150..200 (coarse
+     * 192, left scan 129..195 gives 150, right scan 189..255 gives 200, centre 175, word
+     * 0x022F),
+     * lane 1 has no gate eye and gets its default 0x0400 back with the step error.
+     */
+    mrw_model_build(1, 2, 64, 2);
+    device_reset(2, 64);
+    device.lo[1][0] = 40;
+    device.hi[1][0] = 10000;
+    device.lo[1][1] = 75;
+    device.hi[1][1] = 10000;
+    device.lo[2][0] = 150;
+    device.hi[2][0] = 200;
+    device.lo[2][1] = 1;
+    device.hi[2][1] = 0;
+    setup_job_regs(0x00040106, 0x0410, 0x08);
+    mrw_model_reg_write(0x04C, 0x00040100, 0xF);
+    run_job(0);
+
+    expect_event("wl enter", 0, EV_CMD, 0, 0x02, 0x80);
+    expect_event("wl coarse", 1, EV_TRIM, 2, 16, 0);
+    expect_int("wl lane 0", mrw_model_job_word(0, 16), 40);
+    expect_int("wl lane 1", mrw_model_job_word(0, 48), 0x010B);
+    expect_int("wl pulses", count_events(EV_CMD, 7, -1), 8 + 19 + 19);
+    expect_int("gate lane 0", mrw_model_job_word(0, 17), 0x022F);
+    expect_int("gate lane 1", mrw_model_job_word(0, 49), 0x0400);
+    expect_int("gate mrws", count_events(EV_CMD, 0, 0x20), 2);
+    expect_int("gate mrw hi", count_events(EV_CMD, 0, 0x21), 1);
+    expect_int("gate probes", count_events(EV_CMD, 8, -1), 4 + 67 + 67);
+    expect_int("gate status", mrw_model_job_step_err(), 0x04);
+}
+
+static void test_job_write(void)
+{
+    int i;
+    int first_wr = -1;
+
+    /*
+     * One lane, WR_DQ, P 1, S 8, F 2, N 32, PRBS7. Unit u passes 100 + 3u .. 130 + 3u, so
+     * every edge is found exactly and the centre is 115 + 3u. Each pass is a FIFO_WR of two
+     * beats and a FIFO_RD.
+     */
+    mrw_model_build(1, 1, 64, 2);
+    device_reset(1, 64);
+    for (i = 0; i < 8; i++) {
+        device.lo[5][i] = 100 + 3 * i;
+        device.hi[5][i] = 130 + 3 * i;
+    }
+    setup_job_regs(0x00100120, 0x0208, 0x20);
+    run_job(0);
+    for (i = 0; i < 8; i++)
+        expect_int("wr centre", linear(mrw_model_job_word(0, 8 + i), 64), 115 + 3 * i);
+    for (i = 0; i < event_count && first_wr < 0; i++)
+        if (events[i].type == EV_CMD && events[i].ev[2] == 2)
+            first_wr = i;
+    expect_event("wr first trim", 0, EV_TRIM, 2, 8, 0);
+    expect_int("wr beat 0 last", events[first_wr].ev[5], 0);
+    expect_int("wr beat 0 settle", events[first_wr].ev[6], 16);
+    expect_int("wr beat 0 dq0", events[first_wr].data[0] & 0xFF, 0x40);
+    expect_int("wr beat 0 dq5", (events[first_wr].data[1] >> 8) & 0xFF, 0xDE);
+    expect_int("wr beat 0 upper", events[first_wr].data[2], 0);
+    expect_int("wr beat 1 last", events[first_wr + 1].ev[5], 1);
+    expect_int("wr beat 1 dq0", events[first_wr + 1].data[0] & 0xFF, 0x30);
+    expect_event("wr read", first_wr + 2, EV_CMD, 3, 0, 0);
+    expect_int("wr read data", events[first_wr + 2].data[0], 0);
+    expect_int("wr status", mrw_model_job_step_err(), 0);
+}
+
+static void test_job_2d(void)
+{
+    int i;
+    int writes = 0;
+
+    /*
+     * RD_2D, two lanes, P 1, S 8, F 2, N 32. Every unit is centred at 120 with a half width
+     * of 20 taps at its lane's best code, one tap less per code away from it: lane 0 best
+     * at 50, lane 1 at 60. Coarse grid 32, 40, .. 72 (START 32, STEP 8, POINTS 6):
+     * lane 0 widths 5, 21, 37, 29, 13, 0 keep 48; lane 1 0, 0, 17, 33, 33, 17 keep 56 (tie).
+     * No repeat. Fine q = 2: lane 0 at 42..54 takes 50 (41), lane 1 at 50..62 takes 60.
+     * Final codes 50 and 60, final centres 120 = 0x0138.
+     */
+    mrw_model_build(1, 2, 64, 2);
+    device_reset(2, 64);
+    for (i = 0; i < 16; i++) {
+        device.lo[4][i] = 100;
+        device.hi[4][i] = 140;
+    }
+    device.vopt[0] = 50;
+    device.vopt[1] = 60;
+    setup_job_regs(0x00080110, 0x0208, 0x20);
+    mrw_model_reg_write(0x144, 0x00060820, 0xF);
+    run_job(0);
+    expect_int("rd2d vref 0", mrw_model_job_word(0, 18), 50);
+    expect_int("rd2d vref 1", mrw_model_job_word(0, 50), 60);
+    expect_int("rd2d centre", mrw_model_job_word(0, 5), 0x0138);
+    expect_int("rd2d centre 15", mrw_model_job_word(0, 32 + 7), 0x0138);
+    expect_int("rd2d channel vref", count_events(EV_TRIM, 2, 18), 6);
+    expect_int("rd2d lane 1 vref", count_events(EV_TRIM, 0, 50), 7);
+    for (i = 0; i < event_count; i++) {
+        if (events[i].type == EV_TRIM && events[i].ev[2] == 0 && events[i].ev[3] == 18) {
+            static const int lane0_codes[7] = {42, 44, 46, 50, 52, 54, 50};
+            if (writes < 7)
+                expect_int("rd2d lane 0 code", events[i].ev[4], lane0_codes[writes]);
+            writes++;
+        }
+    }
+    expect_int("rd2d lane 0 writes", writes, 7);
+    expect_int("rd2d status", mrw_model_job_step_err(), 0);
+
+    /*
+     * WR_2D, one lane, P 1, SETTLE 12: write Vref best at 30, WR_VREF_CFG START 16,
+     * STEP 8, POINTS 4 (16, 24, 32, 40): widths 27, 43, 57, 41 pick 32; fine q = 2 at 26, 28,
+     * 30, 34, 36, 38 takes 30. Every point is an MRW {1, code} to address 0x0E, and the
+     * next event waits SETTLE. Final: WR_VREF word 30, the MRW, then the final search.
+     */
+    mrw_model_build(1, 1, 64, 2);
+    device_reset(1, 64);
+    for (i = 0; i < 8; i++) {
+        device.lo[6][i] = 100;
+        device.hi[6][i] = 140;
+    }
+    device.vopt[0] = 30;
+    setup_job_regs(0x000C0140, 0x0208, 0x20);
+    mrw_model_reg_write(0x148, 0x00040810, 0xF);
+    run_job(0);
+    expect_event("wr2d first mrw", 0, EV_CMD, 0, 0x0E, 0x80 | 16);
+    expect_int("wr2d settle", events[1].ev[6], 12);
+    expect_int("wr2d mrws", count_events(EV_CMD, 0, 0x0E), 4 + 6 + 1);
+    expect_int("wr2d vref word", mrw_model_job_word(0, 23), 30);
+    expect_int("wr2d centre", mrw_model_job_word(0, 8), 0x0138);
+    for (i = 0; i < event_count; i++)
+        if (events[i].type == EV_TRIM && events[i].ev[3] == 23)
+            break;
+    expect_event("wr2d final word", i, EV_TRIM, 0, 23, 30);
+    expect_event("wr2d final mrw", i + 1, EV_CMD, 0, 0x0E, 0x80 | 30);
+    expect_int("wr2d final settle", events[i + 2].ev[6], 12);
+}
+
+static void test_job_osc(void)
+{
+    int i;
+    int index = -1;
+
+    /*
+     * OSC and the closing pass, one lane, P 1, S 8, F 2. The OSC step reads count 1000
+     * (LSB 0xE8, MSB 0x03): OSC_BASE 0x83E8. The closing pass re-centres the gate around
+     * its default 4 UI = 256 with S = T: left scan 193..257 gives 230, right scan 255..319
+     * gives 290, centre 260 = 0x0404. Then count 990: with K = 0x100000,
+     * E(990) - E(1000) = 271146 - 268435 = 2711, desired floor(2839 / 256) = 11, so every
+     * WR_DQ word moves from 16 to 27, and OSC_BASE becomes 0x83DE. The first probe writes
+     * 193 = 0x0301.
+     */
+    mrw_model_build(1, 1, 64, 2);
+    device_reset(1, 64);
+    device.lo[2][0] = 230;
+    device.hi[2][0] = 290;
+    device.mrr[0] = 0xE8;
+    device.mrr[1] = 0x03;
+    device.mrr[2] = 0xDE;
+    device.mrr[3] = 0x03;
+    setup_job_regs(0x00080180, 0x0208, 0x20);
+    mrw_model_reg_write(0x058, 0x00400100, 0xF); /* OSC_RUNTIME 64 */
+    run_job(0);
+    expect_event("osc start", 0, EV_CMD, 5, 0, 0);
+    expect_event("osc lsb", 1, EV_CMD, 1, 0x25, 0);
+    expect_int("osc runtime", events[1].ev[6], 64);
+    expect_event("osc msb", 2, EV_CMD, 1, 0x26, 0);
+    expect_int("osc result kind", events[3].ev[2], 1);
+    expect_event("osc base", 5, EV_TRIM, 0, 24, 0x83E8);
+    expect_event("osc step", 6, EV_STEP, 0, 0, 0);
+    expect_event("closing first probe", 7, EV_TRIM, 0, 17, 0x0301);
+    expect_int("closing gate", mrw_model_job_word(0, 17), 0x0404);
+    expect_int("closing wr", mrw_model_job_word(0, 8), 27);
+    expect_int("closing wr 7", mrw_model_job_word(0, 15), 27);
+    expect_int("closing base", mrw_model_job_word(0, 24), 0x83DE);
+    expect_int("closing ofs", mrw_model_job_word(0, 19), 0);
+    for (i = 0; i < event_count; i++)
+        if (events[i].type == EV_TRIM && events[i].ev[3] == 8)
+            index = i;
+    expect_event("closing base after wr", index + 8, EV_TRIM, 0, 24, 0x83DE);
+    expect_int("closing step", events[event_count - 2].ev[1], 8);
+}
+
+
+/* ------------------------------------------------------------------ */
+/* TRUE CENTRES AND OSCILLATOR CONVERSION                             */
+/* ------------------------------------------------------------------ */
+
+static void expect_real(const char *what, double seen, double expected)
+{
+    checks++;
+    if (seen != expected) {
+        failures++;
+        printf("FAIL %s: seen %g expected %g\n", what, seen, expected);
+    }
+}
+
+static void test_chan(void)
+{
+    double center[32];
+    int lo;
+    int hi;
+    int desired = 0;
+
+    mrw_model_build(2, 2, 64, 4);
+    mrw_model_chan_reset();
+
+    /* CA: H(v) = max(0, 12 - floor(|v - 40| * 24 / 16)); at 44 that is 12 - 6 = 6 */
+    mrw_model_chan_set(1, 0, 0, 150);
+    mrw_model_chan_set(1, 1, 0, 12);
+    mrw_model_chan_set(1, 2, 0, 40);
+    mrw_model_chan_set(1, 3, 0, 24);
+    expect_int("ca open", mrw_model_true_centers(1, 0, 44, center), 1);
+    expect_real("ca centre", center[0], 150.0);
+    expect_int("ca window", mrw_model_true_window(1, 0, 0, 44, &lo, &hi), 1);
+    expect_int("ca lo", lo, 144);
+    expect_int("ca hi", hi, 156);
+    /* |48 - 40| * 24 / 16 = 12, so no eye */
+    expect_int("ca closed", mrw_model_true_centers(1, 0, 48, center), 0);
+
+    /* WL edge and the gate window's middle */
+    mrw_model_chan_set(0, 4, 1, 77);
+    mrw_model_chan_set(0, 5, 0, 300);
+    mrw_model_chan_set(0, 6, 0, 351);
+    mrw_model_chan_set(0, 5, 1, 10);
+    mrw_model_chan_set(0, 6, 1, 9);
+    expect_int("wl lanes", mrw_model_true_centers(0, 1, 0, center), 0x3);
+    expect_real("wl edge", center[1], 77.0);
+    expect_int("gate open", mrw_model_true_centers(0, 2, 0, center), 0x1);
+    expect_real("gate centre", center[0], 325.5);
+
+    /* RD unit 9 (lane 1): H0 20, VOPT 60, SLOPE 32, at 57: 20 - 6 = 14 */
+    mrw_model_chan_set(0, 7, 9, 200);
+    mrw_model_chan_set(0, 8, 9, 20);
+    mrw_model_chan_set(0, 9, 1, 60);
+    mrw_model_chan_set(0, 10, 1, 32);
+    expect_int("rd open", (mrw_model_true_centers(0, 4, 57, center) >> 9) & 1, 1);
+    expect_real("rd centre", center[9], 200.0);
+    mrw_model_true_window(0, 3, 9, 57, &lo, &hi);
+    expect_int("rd lo", lo, 186);
+    expect_int("rd hi", hi, 214);
+
+    /* WR unit 3: one Vref for the channel */
+    mrw_model_chan_set(0, 11, 3, 90);
+    mrw_model_chan_set(0, 12, 3, 5);
+    mrw_model_chan_set(0, 13, 0, 20);
+    mrw_model_chan_set(0, 14, 0, 16);
+    expect_int("wr open", (mrw_model_true_centers(0, 6, 24, center) >> 3) & 1, 1);
+    expect_real("wr centre", center[3], 90.0);
+    expect_int("wr closed", (mrw_model_true_centers(0, 6, 25, center) >> 3) & 1, 0);
+
+    /*
+     * Oscillator, K = 0x100000: E(1000) = 268435, E(1010) = 265777, so desired is
+     * floor((265777 - 268435 + 128) / 256) = floor(-2530 / 256) = -10. A lane that has
+     * applied -3 steps by -4, one that has applied -10 by 0.
+     */
+    expect_int("osc accepted", mrw_model_osc_desired(0x100000, 1010, 0x83E8, 256, &desired), 0);
+    expect_int("osc desired", desired, -10);
+    expect_int("osc lane step", mrw_model_osc_lane_step(desired, 0xFFFD), -4);
+    expect_int("osc lane done", mrw_model_osc_lane_step(desired, 0xFFF6), 0);
+    expect_int("osc up", mrw_model_osc_lane_step(7, 0x0000), 4);
+    /* |n - b| = 257 is above WINDOW 256 */
+    expect_int("osc window", mrw_model_osc_desired(0x100000, 1257, 0x83E8, 256, &desired), 1);
+    expect_int("osc invalid base", mrw_model_osc_desired(0x100000, 1000, 0x03E8, 256, &desired), 1);
+    expect_int("osc zero count", mrw_model_osc_desired(0x100000, 0, 0x83E8, 256, &desired), 1);
+    expect_int("osc zero base", mrw_model_osc_desired(0x100000, 5, 0x8000, 256, &desired), 1);
+}
+
 /* ------------------------------------------------------------------ */
 /* GATE STEP WRITES                                                   */
 /* ------------------------------------------------------------------ */
@@ -425,13 +1248,30 @@ static void test_gate(void)
     }
 }
 
-int main(void)
+/* Runs every check; called by the simulator's selftest top or by main below */
+int mrw_model_selftest(void)
 {
+    failures = 0;
+    checks = 0;
     test_secded();
     test_registers();
     test_eye();
+    test_rescan();
+    test_grid();
+    test_fifo();
     test_gate();
+    test_job_ca();
+    test_job_wl_gate();
+    test_job_write();
+    test_job_2d();
+    test_job_osc();
+    test_chan();
+    mrw_model_build(2, 2, 64, 4);
     printf("%d checks, %d failed\n", checks, failures);
     printf(failures ? "SELFTEST FAILED\n" : "SELFTEST PASSED\n");
-    return failures ? 1 : 0;
+    return failures;
 }
+
+#ifdef MRW_MODEL_SELFTEST_MAIN
+int main(void) { return mrw_model_selftest() ? 1 : 0; }
+#endif

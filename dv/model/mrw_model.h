@@ -129,6 +129,9 @@ int mrw_model_gate_final_writes(int lanes, int found, const int *center, const i
                                 int *slot, int *data);
 double mrw_model_true_center(int lo_lin, int hi_lin);
 
+/* SELFTEST */
+int mrw_model_selftest(void);
+
 #ifdef __cplusplus
 }
 #endif
