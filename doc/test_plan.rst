@@ -71,6 +71,60 @@ windows, windows straddling a UI boundary, noisy edges, twin windows for the
 tie rule, windows at the scan edges, clear and reset in mid search, and
 ``TAPS_PER_UI`` of 32, 64, 100 and 256.
 
+Training
+--------
+
+Training tests run on the seeded device model. A job scoreboard pulls the
+reference model's expected events one at a time and compares, in order,
+every training trim write and every command beat (payload and FIFO data
+included, and the least gap after a SETTLE or oscillator wait), handing the
+model each result the device model recorded. At the end of the job every
+active word (trim bus and active window), every shadow word, ``SP_VALID``,
+``TRAIN_STATUS`` and ``IRQ_STATUS`` are compared with the model.
+
+===================== ============================================================
+Test                  What it shows
+===================== ============================================================
+train_gate            Read gate through the job scoreboard, with the trained gate
+                      words against the true window centres.
+train_ca, _wl,        One step alone: CA, write leveling, read deskew, read 2D,
+_rd_dq, _rd_2d,       write eye (PRBS7, PRBS15 and aggressor-victim data), write
+_wr_dq, _wr_2d, _osc  2D and the oscillator baseline.
+train_full            Every step, with P of 1, 3 and 7, at NUM_CH 1 and 4,
+                      LANES_PER_CH 1 and 4, TAPS_PER_UI 32, 100 and 256, NUM_FSP
+                      2 and 8.
+train_skip            Every step but one: the disabled step's kinds keep their
+                      defaults.
+train_straddle        Every eye centred on a UI boundary.
+train_narrow          Read and write eyes narrower than the coarse step, one DQ at
+                      each alignment against the coarse grid (DR-07).
+train_no_eye          A DQ with no read eye and one with no write eye: default
+                      word, step error, the other bits trained.
+train_stall           The command port stalls past ``STEP_LIMIT``: time-out with
+                      its channel, defaults on the channel, recovery MRWs of every
+                      channel, the set point left untrained.
+train_switch          Switch to an untrained set point after another was trained,
+                      and tracked under drift, with a step disabled: every word of
+                      the new set point against the model (DR-02).
+train_restore         Switches among four trained set points: restore MRWs, the
+                      device's CA and write Vrefs, the restored words (DR-03).
+train_time            Initial training of one set point in the default build
+                      within 600,000 DFI cycles, counted from the rise of
+                      ``dfi_init_start`` to the rise of ``dfi_init_complete``.
+===================== ============================================================
+
+The centring statistic runs under ``make centering``: 200 seeded channels
+(100 runs of the default build, in parallel) are trained with every step,
+and each channel's trained words are read through the active window and
+compared with the true centres of the C channel routine. A channel counts
+as a hit when every trained delay is within 2 taps, and the target is 95%.
+Misses are listed by channel seed in ``centering.txt``. It is kept out of
+``make test`` because the runs do not fit in that target's time.
+
+Until the sequencer runs every step, the training tests other than
+train_gate and the gate-only train_stall are listed as expected failures,
+and neither ``train_time`` nor ``make centering`` has produced a figure.
+
 Device and channel model
 ------------------------
 
@@ -187,12 +241,7 @@ Case                               Check
 ================================== ==============================================================
 Restore after absence (DR-18)      Train set point 0, run 400,000 cycles on set point 1 with drift,
                                    return: residual within 3 taps from ``dfi_init_complete`` on.
-Step timeout during CBT            The command port stalls in CA training: the set point stays
-                                   invalid, its channel loads defaults, recovery MRWs follow.
-Centring statistic                 200 seeded channels, 95% within 2 taps of the true centre.
 Drift residual                     1 tap per 20,000 cycles, residual within 3 taps, at the default
                                    build, NUM_CH = 4 and TAPS_PER_UI = 256 at 533 and 4266 MT/s.
-Switch after drift (DR-02)         Train set point 0, drift, switch to untrained set point 1 with
-                                   a step disabled: every word of set point 1 against the model.
 Gate overshoot (DR-04)             Gate drift with windows granted late: residual within 3 taps.
 ================================== ==============================================================

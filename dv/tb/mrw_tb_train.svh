@@ -645,25 +645,47 @@
     check_eq("STATUS.FAULT", longint'(status[1]), 0);
   endtask
 
-  // Switch to an untrained set point after another was trained, with a step disabled
-  // (DR-02); set point 0 keeps its shadow words
+  // Switch to an untrained set point after another was trained and, with +TRACK=1,
+  // tracked under drift, with a step disabled (DR-02). Set point 0 keeps its shadow
+  // words, apart from the kinds tracking moves when it runs.
   task automatic test_train_switch();
     int skip;
-    skip = $urandom_range(6);
+    int track;
+    skip  = $urandom_range(6);
+    track = 0;
     void'($value$plusargs("SKIP=%d", skip));
+    void'($value$plusargs("TRACK=%d", track));
     boot_train(2, 8'hFF);
     setup_train(1, 8'hFF & ~(1 << skip));
     train_job(0, 1);
     check_job(0);
-    repeat ($urandom_range(2000, 200)) @(posedge clk);
+    if (track != 0) begin
+      ctrl_track_en = 1;
+      apb_write(REG_CTRL, 32'h2);
+      dram.start_drift(2000, 0);
+      $display("tracking set point 0 under a drift of 1 tap per 2000 cycles");
+      repeat (30_000) @(posedge clk);
+      $display("write DQS-to-DQ drift %0d taps before the switch", dram.wr_drift());
+
+      // Tracking stops before the switch so the end-of-job reads see still words
+      apb_write(REG_CTRL, 32'h0);
+      repeat (200) @(posedge clk);
+      ctrl_track_en = 0;
+    end else begin
+      repeat ($urandom_range(2000, 200)) @(posedge clk);
+    end
     $display("switch to set point 1 with step %0d disabled", skip);
     train_job(1, 0);
     check_job(1);
     for (int ch = 0; ch < NUM_CH; ch++)
-    for (int slot = 0; slot < SLOTS; slot++)
-    if (slot_defined(slot))
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      trim_kind_e kind;
+      kind = slot_kind(SLOT_W'(slot));
+      if (!slot_defined(slot)) continue;
+      if (track != 0 && kind inside {KIND_WR_DQ, KIND_WR_OFS, KIND_GATE, KIND_GATE_OFS}) continue;
       apb_expect(shadow_addr(ch, 0, slot), {16'h0, exp_shadow[0][ch][slot]}, 32'hFFFF_FFFF,
                  $sformatf("set point 0 shadow ch %0d slot %0d after the switch", ch, slot));
+    end
     apb_expect(REG_SP_VALID, 32'h3, 32'h3, "SP_VALID after both trainings");
   endtask
 
