@@ -1118,6 +1118,49 @@ static void test_job_osc(void)
 }
 
 
+
+static void test_restore(void)
+{
+    int ca[4] = {0x0031, 0x0032, 0, 0};
+    int wr[4] = {0x0041, 0x0042, 0, 0};
+    int ev[8];
+    int data[8];
+
+    /*
+     * Restore: CA_VREF then WR_VREF MRW per channel, {opcode[7], code}; the handshake
+     * completes SETTLE (8) cycles after the last one. Recovery: CBT_EXIT, WL_EXIT and the
+     * defaults' Vref MRWs (0x28) per channel.
+     */
+    mrw_model_build(2, 2, 64, 4);
+    setup_job_regs(0x000803FF, 0x0408, 0x20);
+    mrw_model_restore_begin_regs(0, ca, wr);
+    event_count = 0;
+    while ((events[event_count].type = mrw_model_job_next(events[event_count].ev,
+                                                          events[event_count].data)) != EV_END &&
+           event_count < 16)
+        event_count++;
+    expect_int("restore events", event_count, 4);
+    expect_event("restore ca 0", 0, EV_CMD, 0, 0x0C, 0x80 | 0x31);
+    expect_event("restore wr 0", 1, EV_CMD, 0, 0x0E, 0x80 | 0x41);
+    expect_event("restore ca 1", 2, EV_CMD, 0, 0x0C, 0x80 | 0x32);
+    expect_int("restore ch 1", events[3].ev[0], 1);
+    expect_int("restore settle", events[4].ev[6], 8);
+    expect_int("restore no sp valid", mrw_model_job_sp_valid(), 0);
+
+    mrw_model_recovery_begin_regs(0);
+    expect_int("recovery 0", mrw_model_job_next(ev, data), EV_CMD);
+    expect_int("recovery cbt exit", ev[3], 0x0D);
+    mrw_model_job_next(ev, data);
+    expect_int("recovery wl exit", ev[3], 0x02);
+    expect_int("recovery wl opcode", ev[4], 0x00);
+    mrw_model_job_next(ev, data);
+    expect_int("recovery ca vref", ev[4], 0xA8);
+    mrw_model_job_next(ev, data);
+    expect_int("recovery wr vref", ev[4], 0xA8);
+    mrw_model_job_next(ev, data);
+    expect_int("recovery ch 1", ev[0], 1);
+}
+
 /* ------------------------------------------------------------------ */
 /* TRUE CENTRES AND OSCILLATOR CONVERSION                             */
 /* ------------------------------------------------------------------ */
@@ -1265,6 +1308,7 @@ int mrw_model_selftest(void)
     test_job_write();
     test_job_2d();
     test_job_osc();
+    test_restore();
     test_chan();
     mrw_model_build(2, 2, 64, 4);
     printf("%d checks, %d failed\n", checks, failures);

@@ -12,6 +12,8 @@
 #define JOB_STACK_BYTES (1 << 20)
 #define STEP_CLOSING 8
 
+enum { ROUTINE_TRAINING, ROUTINE_RESTORE, ROUTINE_RECOVERY };
+
 typedef struct {
     int type;
     int ev[MRW_EVF_COUNT];
@@ -51,6 +53,7 @@ typedef struct {
     int osc_window;
 
     /* state */
+    int routine;
     int word[MAX_CH][MAX_SLOTS];
     int step_err;
     int pending_gap;
@@ -435,7 +438,30 @@ static void closing_pass(int ch)
     step_end(ch, STEP_CLOSING, 0);
 }
 
-static void job_body(void)
+/* Vref MRWs of every channel from its words, then SETTLE before the handshake completes */
+static void restore_body(void)
+{
+    int ch;
+    for (ch = 0; ch < mrw_build.num_ch; ch++) {
+        mrw(ch, 0, MRT_CA_VREF, (job.mrt[MRT_CA_VREF] & 0x80) | (job.word[ch][SLOT_CA_VREF] & 0x7F));
+        mrw(ch, 0, MRT_WR_VREF, (job.mrt[MRT_WR_VREF] & 0x80) | (job.word[ch][SLOT_WR_VREF] & 0x7F));
+    }
+    job.pending_gap = job.settle;
+}
+
+/* Training-mode exits and the defaults' Vref MRWs of every channel */
+static void recovery_body(void)
+{
+    int ch;
+    for (ch = 0; ch < mrw_build.num_ch; ch++) {
+        mrw_entry(ch, 0, MRT_CBT_EXIT);
+        mrw_entry(ch, 0, MRT_WL_EXIT);
+        mrw(ch, 0, MRT_CA_VREF, (job.mrt[MRT_CA_VREF] & 0x80) | (job.dflt[KIND_CA_VREF] & 0x7F));
+        mrw(ch, 0, MRT_WR_VREF, (job.mrt[MRT_WR_VREF] & 0x80) | (job.dflt[KIND_WR_VREF] & 0x7F));
+    }
+}
+
+static void training_body(void)
 {
     int ch;
     for (ch = 0; ch < mrw_build.num_ch; ch++) {
@@ -459,6 +485,16 @@ static void job_body(void)
     if (job.step_en & 0x80)
         for (ch = 0; ch < mrw_build.num_ch; ch++)
             closing_pass(ch);
+}
+
+static void job_body(void)
+{
+    if (job.routine == ROUTINE_RESTORE)
+        restore_body();
+    else if (job.routine == ROUTINE_RECOVERY)
+        recovery_body();
+    else
+        training_body();
 
     job.finished = 1;
     for (;;)
@@ -520,6 +556,23 @@ void mrw_model_job_begin(int fsp, const int *cfg, const int *mrt, const int *dfl
     job.started = 1;
 }
 
+void mrw_model_restore_begin_regs(int fsp, const int *ca_vref, const int *wr_vref)
+{
+    int ch;
+    mrw_model_job_begin_regs(fsp);
+    job.routine = ROUTINE_RESTORE;
+    for (ch = 0; ch < mrw_build.num_ch; ch++) {
+        job.word[ch][SLOT_CA_VREF] = ca_vref[ch] & 0xFFFF;
+        job.word[ch][SLOT_WR_VREF] = wr_vref[ch] & 0xFFFF;
+    }
+}
+
+void mrw_model_recovery_begin_regs(int fsp)
+{
+    mrw_model_job_begin_regs(fsp);
+    job.routine = ROUTINE_RECOVERY;
+}
+
 void mrw_model_job_begin_regs(int fsp)
 {
     int cfg[MRW_CFG_COUNT];
@@ -571,6 +624,9 @@ int mrw_model_job_word(int ch, int slot)
 
 int mrw_model_job_step_err(void) { return job.step_err; }
 
-int mrw_model_job_sp_valid(void) { return job.finished ? 1 << job.fsp : 0; }
+int mrw_model_job_sp_valid(void)
+{
+    return job.finished && job.routine == ROUTINE_TRAINING ? 1 << job.fsp : 0;
+}
 
 int mrw_model_job_train_status(void) { return (job.step_err & 0xFF) | ((job.fsp & 0x7) << 12); }
