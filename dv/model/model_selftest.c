@@ -88,7 +88,7 @@ static void test_registers(void)
     expect_int("IRQ_STATUS bits", mrw_model_reg_access(0x010), 2);
     mrw_model_reg_write(0x014, -1, 0xF);
     mrw_model_reg_read(0x014, &rdata);
-    expect_int("IRQ_ENABLE RSP_ERR and DELTA_SAT", rdata, 0xFF);
+    expect_int("IRQ_ENABLE RSP_ERR, DELTA_SAT and OSC_REJECT", rdata, 0x1FF);
 
     /* second per-set-point block, set point 2 at 0x160 */
     mrw_model_reg_read(0x160, &rdata);
