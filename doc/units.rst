@@ -19,7 +19,8 @@ Module               Holds
 ``mrw_trim_driver``  active bank, decoders, trim bus, gating, loads, mirror
 ``mrw_dfi_ctrl``     DFI handshake, job selection, update windows
 ``mrw_safe_state``   fault latch, cause capture, freeze, default load
-``mrw_recovery``     training-mode exits and default Vref MRWs after an abort
+``mrw_recovery``     training-mode exits and default Vref MRWs after an abort, FIFO_WR finish
+``mrw_rsp_filter``   owed and stale response counts, stale drain, command hold
 ``mrw_lockstep``     engines A and B, delay lines, comparator
 ``mrw_train_engine`` one training engine
 ``mrw_train_seq``    micro-sequencer and its program ROM
@@ -351,5 +352,41 @@ fault, and answers with ``rec_dfi_done``, ``rec_dfi_timeout`` and
 ``rec_dfi_timeout_ch``. While it runs, ``mrw_top`` drives the command port and
 the MR-table read port of ``mrw_apb_regs`` from it (``mux_cmd_*``,
 ``mux_regs_mrt_rd_*``), and a command that engine A had on offer is held on
-the port until it is taken.
+the port until it is taken. After a stop it also sends beat 1 of a FIFO_WR
+whose beat 0 was taken, ahead of every other command. It sees the port
+through the response filter: ``filt_rec_cmd_ready`` is the ready of the port
+gated by the filter's hold, ``filt_rec_block`` says the current offer is held
+back, and ``filt_rec_stop`` pulses at a stop.
 
+``mrw_rsp_filter #(NUM_CH, LANES_PER_CH)`` sits on the command-response port
+ahead of ``mrw_lockstep``, so both engines see the same filtered beats, and
+gates the command-request port after the recovery multiplexer. Its design
+note is *Response filter*.
+
+=========================== === ============== ==================================================
+Port                        Dir Type           Meaning
+=========================== === ============== ==================================================
+``safe_eng_abort``          in  logic          engines held in abort, its first cycle is a stop
+``eng_filt_job_done``       in  logic          engine A's job end, a stop with JOB_TIMEOUT
+``eng_filt_job_status``     in  job_status_e   with the job end
+``regs_filt_step_limit``    in  [23:0]         STEP_LIMIT of the active set point
+``filt_rec_stop``           out logic          pulse, the engines were stopped
+``mux_filt_cmd_valid``      in  logic          offer of the recovery multiplexer
+``mux_filt_cmd_ch``         in  [1:0]          its channel
+``mux_filt_cmd_op``         in  cmd_op_e       its operation
+``cmd_req_ready``           in  logic          from the port
+``filt_cmd_valid``          out logic          ``cmd_req_valid`` of the port
+``filt_rec_cmd_ready``      out logic          ready to the recovery unit and, through it, engine A
+``filt_rec_block``          out logic          the offer is held back this cycle
+``cmd_rsp_valid``           in  logic          from the port
+``cmd_rsp_ch``              in  [1:0]
+``cmd_rsp_last``            in  logic
+``cmd_rsp_data``            in  [BEAT_W-1:0]
+``filt_eng_rsp_valid``      out logic          filtered beat to the lockstep unit, registered
+``filt_eng_rsp_ch``         out [1:0]
+``filt_eng_rsp_last``       out logic
+``filt_eng_rsp_data``       out [BEAT_W-1:0]
+``filt_regs_rsp_err``       out logic          pulse, a beat owed nothing was dropped
+``filt_regs_drain_timeout`` out logic          pulse, stale responses were given up
+``filt_regs_drain_ch``      out [1:0]          lowest channel given up, with the pulse
+=========================== === ============== ==================================================

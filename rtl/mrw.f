@@ -5,12 +5,14 @@ rtl/mrw_secded_enc.sv
 rtl/mrw_secded_dec.sv
 rtl/mrw_ram_sp.sv
 rtl/mrw_cfg_tables.sv
+rtl/mrw_fsp_regs.sv
 rtl/mrw_apb_regs.sv
 rtl/mrw_trim_store.sv
 rtl/mrw_trim_driver.sv
 rtl/mrw_recovery.sv
 rtl/mrw_dfi_ctrl.sv
 rtl/mrw_safe_state.sv
+rtl/mrw_rsp_filter.sv
 rtl/mrw_pattern.sv
 rtl/mrw_eye_search.sv
 rtl/mrw_vref_search.sv

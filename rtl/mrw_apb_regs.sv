@@ -2,10 +2,12 @@
 module mrw_apb_regs
   import mrw_pkg::*;
 #(
-    parameter int unsigned NUM_CH       = 2,
-    parameter int unsigned LANES_PER_CH = 2,
-    parameter int unsigned TAPS_PER_UI  = 64,
-    parameter int unsigned NUM_FSP      = 4
+    parameter  int unsigned NUM_CH       = 2,
+    parameter  int unsigned LANES_PER_CH = 2,
+    parameter  int unsigned TAPS_PER_UI  = 64,
+    parameter  int unsigned NUM_FSP      = 4,
+    localparam int unsigned SBE_W        = 8,
+    localparam int unsigned SCRUB_W      = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +32,7 @@ module mrw_apb_regs
     input  logic                       eng_regs_mrt_rd_valid,
     input  logic       [MRT_IDX_W-1:0] eng_regs_mrt_rd_idx,
     output mrt_entry_t                 regs_eng_mrt_rd_data,
+    input  logic                       eng_regs_osc_reject,
 
     // Trim driver
     output trim_data_t [NUM_KINDS-1:0] regs_drv_dflt,
@@ -37,7 +40,8 @@ module mrw_apb_regs
     output logic       [     CH_W-1:0] regs_drv_rd_ch,
     output logic       [   SLOT_W-1:0] regs_drv_rd_slot,
     input  trim_data_t                 drv_regs_rd_data,
-    input  logic                       drv_regs_sbe,
+    input  logic       [    SBE_W-1:0] drv_regs_sbe_count,
+    input  logic                       drv_regs_delta_sat,
 
     // Trim store
     output logic                    regs_store_req,
@@ -49,8 +53,9 @@ module mrw_apb_regs
     input  logic                    store_regs_ack,
     input  trim_data_t              store_regs_rdata,
     input  logic                    store_regs_ue,
-    input  logic                    store_regs_sbe,
+    input  logic       [  SBE_W-1:0] store_regs_sbe_count,
     input  logic                    store_init_done,
+    output logic       [SCRUB_W-1:0] regs_store_scrub_interval,
 
     // DFI control
     input  logic        [    FSP_W-1:0] dfi_regs_active_fsp,
@@ -77,21 +82,27 @@ module mrw_apb_regs
     output ue_report_t                regs_safe_mrt_ue,
     output ue_report_t                regs_safe_dflt_ue,
 
+    // Response filter
+    input logic            filt_regs_rsp_err,
+    input logic            filt_regs_drain_timeout,
+    input logic [CH_W-1:0] filt_regs_drain_ch,
+
     output logic regs_irq
 );
 
   // ---------------------------------------------------------------------
   // CONSTANTS AND TYPES
   // ---------------------------------------------------------------------
-  localparam int unsigned REG_WORDS = 12;  // 0x000 to 0x02C
+  localparam int unsigned REG_WORDS = 13;  // 0x000 to 0x030
   localparam int unsigned WORD_W = 4;
-  localparam int unsigned IRQ_W = 6;
-  localparam int unsigned SBE_W = 8;
+  localparam int unsigned IRQ_W = 9;
   localparam int unsigned SBE_FIELDS = 4;
   localparam int unsigned PHYUPD_W = 16;
-  localparam int unsigned INC_W = 4;  // up to NUM_KINDS + 1 corrections a cycle
+  localparam int unsigned INC_W = 4;  // up to NUM_KINDS + 2 table corrections a cycle
+  localparam logic [SCRUB_W-1:0] SCRUB_RESET = 16'h0100;
 
   localparam logic [15:0] FSP_END = REG_FSP_BASE + 16'(NUM_FSP) * FSP_STRIDE;
+  localparam logic [15:0] FSP2_END = REG_FSP2_BASE + 16'(NUM_FSP) * FSP2_STRIDE;
   localparam logic [15:0] MRT_END = REG_MRT_BASE + 16'(MRT_ENTRIES * 4);
   localparam logic [15:0] DFLT_END = REG_DFLT_BASE + 16'(NUM_FSP) * 16'h0040;
 
@@ -102,6 +113,9 @@ module mrw_apb_regs
   localparam int unsigned IRQ_FREQ_ERR = 3;
   localparam int unsigned IRQ_PHYUPD_TIMEOUT = 4;
   localparam int unsigned IRQ_SBE = 5;
+  localparam int unsigned IRQ_RSP_ERR = 6;
+  localparam int unsigned IRQ_DELTA_SAT = 7;
+  localparam int unsigned IRQ_OSC_REJECT = 8;
 
   // SBE_COUNT fields
   localparam int unsigned SBE_SHADOW = 0;
@@ -119,6 +133,7 @@ module mrw_apb_regs
     RGN_NONE,
     RGN_REG,
     RGN_FSP,
+    RGN_FSP2,
     RGN_MRT,
     RGN_DFLT,
     RGN_ACTIVE,
@@ -141,78 +156,20 @@ module mrw_apb_regs
   } access_state_e;
 
   typedef struct packed {
-    logic [12:0]          rate;
-    logic [NUM_STEPS-1:0] step_en;
-    logic [2:0]           passes;
-    logic [7:0]           settle;
-    logic [7:0]           coarse_step;
-    logic [7:0]           min_run;
-    delay_t               gate_start;
-    logic [7:0]           gate_points;
-    logic [23:0]          step_limit;
-    logic [11:0]          tphyupd_resp;
-    logic [11:0]          tctrlupd_max;
-    logic [15:0]          track_interval;
-    logic [15:0]          osc_runtime;
-    logic [23:0]          osc_k;
-  } fsp_regs_t;
-
-  typedef struct packed {
     logic [FSP_W-1:0]     fsp;
     logic [CH_W-1:0]      timeout_ch;
     logic                 timeout;
     logic [NUM_STEPS-1:0] step_err;
   } train_status_t;
 
-  localparam fsp_regs_t FSP_REGS_RESET = '{
-      rate: 13'd4266,
-      step_en: 8'hFF,
-      passes: 3'd3,
-      settle: 8'd8,
-      coarse_step: 8'd8,
-      min_run: 8'd4,
-      gate_start: 16'h0000,
-      gate_points: 8'd8,
-      step_limit: 24'd200000,
-      tphyupd_resp: 12'h100,
-      tctrlupd_max: 12'h040,
-      track_interval: 16'h1000,
-      osc_runtime: 16'h0200,
-      osc_k: 24'h100000
-  };
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // RATE is for software only and does not reach the engines.
-  function automatic fsp_cfg_t engine_config(input fsp_regs_t regs, input logic track_en,
-                                             input logic gate_track_en);
-    /* verilator lint_on UNUSEDSIGNAL */
-    fsp_cfg_t cfg;
-    cfg.track_en       = track_en;
-    cfg.gate_track_en  = gate_track_en;
-    cfg.step_en        = regs.step_en;
-    cfg.passes         = regs.passes;
-    cfg.settle         = regs.settle;
-    cfg.coarse_step    = regs.coarse_step;
-    cfg.min_run        = regs.min_run;
-    cfg.gate_start     = regs.gate_start;
-    cfg.gate_points    = regs.gate_points;
-    cfg.step_limit     = regs.step_limit;
-    cfg.tphyupd_resp   = regs.tphyupd_resp;
-    cfg.tctrlupd_max   = regs.tctrlupd_max;
-    cfg.track_interval = regs.track_interval;
-    cfg.osc_runtime    = regs.osc_runtime;
-    cfg.osc_k          = regs.osc_k;
-    return cfg;
-  endfunction
-
   function automatic logic slot_defined(input logic [SLOT_W-1:0] slot);
     return (slot_kind(slot) != KIND_NONE) && (32'(slot[SLOT_W-1:5]) < LANES_PER_CH);
   endfunction
 
   function automatic logic [SBE_W-1:0] saturating_add(input logic [SBE_W-1:0] count,
-                                                      input logic [INC_W-1:0] increment);
+                                                      input logic [SBE_W-1:0] increment);
     logic [SBE_W:0] sum;
-    sum = {1'b0, count} + (SBE_W + 1)'(increment);
+    sum = {1'b0, count} + {1'b0, increment};
     return sum[SBE_W] ? '1 : sum[SBE_W-1:0];
   endfunction
 
@@ -247,6 +204,10 @@ module mrw_apb_regs
         decode_setup.region = RGN_FSP;
         decode_setup.fsp    = FSP_W'(apb_paddr[8:5] - REG_FSP_BASE[8:5]);
         decode_setup.word   = {1'b0, apb_paddr[4:2]};
+      end else if (apb_paddr >= REG_FSP2_BASE && apb_paddr < FSP2_END) begin
+        decode_setup.region = RGN_FSP2;
+        decode_setup.fsp    = FSP_W'(apb_paddr[8:4] - REG_FSP2_BASE[8:4]);
+        decode_setup.word   = {2'b00, apb_paddr[3:2]};
       end else if (apb_paddr >= REG_MRT_BASE && apb_paddr < MRT_END) begin
         decode_setup.region = RGN_MRT;
         decode_setup.index  = SLOT_W'(apb_paddr[6:2]);
@@ -312,6 +273,7 @@ module mrw_apb_regs
       RGN_FSP:
       static_error = apb_pwrite && (!strobe_full ||
           (decode_q.word[2:0] == FSP_TRAIN_CFG[4:2] && !apb_pwdata[PASSES_LSB]));
+      RGN_FSP2: static_error = apb_pwrite && !strobe_full;
       RGN_MRT: static_error = apb_pwrite && !strobe_full;
       RGN_DFLT: static_error = apb_pwrite && (!strobe_full || ctrl_lock_q);
       RGN_ACTIVE: static_error = apb_pwrite;
@@ -331,6 +293,7 @@ module mrw_apb_regs
   logic write_sp_valid;
   logic write_sbe_count;
   logic write_phyupd;
+  logic write_scrub_cfg;
   logic write_table;
 
   assign reg_write_fire   = write_fire && (decode_q.region == RGN_REG);
@@ -341,6 +304,7 @@ module mrw_apb_regs
   assign write_sp_valid   = reg_write_fire && (decode_q.word == REG_SP_VALID[5:2]);
   assign write_sbe_count  = reg_write_fire && (decode_q.word == REG_SBE_COUNT[5:2]);
   assign write_phyupd     = reg_write_fire && (decode_q.word == REG_PHYUPD_TO[5:2]);
+  assign write_scrub_cfg  = reg_write_fire && (decode_q.word == REG_SCRUB_CFG[5:2]);
   assign write_table      = write_fire && (decode_q.region inside {RGN_MRT, RGN_DFLT});
 
   // ---------------------------------------------------------------------
@@ -352,13 +316,15 @@ module mrw_apb_regs
   logic                   table_sel_dflt;
   logic       [INC_W-1:0] dflt_sbe_increment;
   logic       [INC_W-1:0] mrt_sbe_increment;
+  logic       [SCRUB_W-1:0] scrub_interval_q;
 
   assign table_read     = read_fire && (decode_q.region inside {RGN_MRT, RGN_DFLT});
   assign table_sel_dflt = (decode_q.region == RGN_DFLT);
 
   mrw_cfg_tables #(
       .NUM_FSP(NUM_FSP),
-      .INC_W  (INC_W)
+      .INC_W  (INC_W),
+      .SCRUB_W(SCRUB_W)
   ) u_cfg_tables (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -376,6 +342,7 @@ module mrw_apb_regs
       .dfi_regs_active_fsp  (dfi_regs_active_fsp),
       .regs_drv_dflt        (regs_drv_dflt),
       .regs_drv_dflt_ue     (regs_drv_dflt_ue),
+      .regs_tbl_scrub_interval(scrub_interval_q),
       .safe_regs_fault      (safe_regs_fault),
       .regs_safe_mrt_ue     (regs_safe_mrt_ue),
       .regs_safe_dflt_ue    (regs_safe_dflt_ue),
@@ -397,7 +364,7 @@ module mrw_apb_regs
   logic          [   NUM_FSP-1:0]            sp_valid_w1c;
   train_status_t                             train_status_q;
   logic          [SBE_FIELDS-1:0][SBE_W-1:0] sbe_count_q;
-  logic          [SBE_FIELDS-1:0][INC_W-1:0] sbe_increment;
+  logic          [SBE_FIELDS-1:0][SBE_W-1:0] sbe_increment;
   logic          [  PHYUPD_W-1:0]            phyupd_count_q;
   logic                                      safe_clear_q;
 
@@ -432,6 +399,9 @@ module mrw_apb_regs
     irq_set[IRQ_FREQ_ERR]       = dfi_regs_freq_err;
     irq_set[IRQ_PHYUPD_TIMEOUT] = dfi_regs_phyupd_timeout;
     irq_set[IRQ_SBE]            = (sbe_increment != '0);
+    irq_set[IRQ_RSP_ERR]        = filt_regs_rsp_err;
+    irq_set[IRQ_DELTA_SAT]      = drv_regs_delta_sat;
+    irq_set[IRQ_OSC_REJECT]     = eng_regs_osc_reject;
     irq_clear                   = write_irq_status ? apb_pwdata[IRQ_W-1:0] : '0;
   end
 
@@ -459,25 +429,32 @@ module mrw_apb_regs
 
   assign regs_dfi_sp_valid = sp_valid_q;
 
-  // TRAIN_STATUS
+  // TRAIN_STATUS, a drain time-out sets its fields over a job end in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       train_status_q <= '0;
-    end else if (dfi_regs_job_end) begin
-      train_status_q.step_err   <= dfi_regs_step_err;
-      train_status_q.timeout    <= (dfi_regs_job_status == JOB_TIMEOUT);
-      train_status_q.timeout_ch <= (dfi_regs_job_status == JOB_TIMEOUT) ? dfi_regs_timeout_ch : '0;
-      train_status_q.fsp        <= dfi_regs_active_fsp;
+    end else begin
+      if (dfi_regs_job_end) begin
+        train_status_q.step_err <= dfi_regs_step_err;
+        train_status_q.fsp      <= dfi_regs_active_fsp;
+      end
+      if (filt_regs_drain_timeout) begin
+        train_status_q.timeout    <= 1'b1;
+        train_status_q.timeout_ch <= filt_regs_drain_ch;
+      end else if (dfi_regs_job_end) begin
+        train_status_q.timeout    <= (dfi_regs_job_status == JOB_TIMEOUT);
+        train_status_q.timeout_ch <= (dfi_regs_job_status == JOB_TIMEOUT) ? dfi_regs_timeout_ch : '0;
+      end
     end
   end
 
   // SBE_COUNT
   always_comb begin
     sbe_increment              = '0;
-    sbe_increment[SBE_SHADOW]  = INC_W'(store_regs_sbe);
-    sbe_increment[SBE_ACTIVE]  = INC_W'(drv_regs_sbe);
-    sbe_increment[SBE_DEFAULT] = dflt_sbe_increment;
-    sbe_increment[SBE_MRT]     = mrt_sbe_increment;
+    sbe_increment[SBE_SHADOW]  = store_regs_sbe_count;
+    sbe_increment[SBE_ACTIVE]  = drv_regs_sbe_count;
+    sbe_increment[SBE_DEFAULT] = SBE_W'(dflt_sbe_increment);
+    sbe_increment[SBE_MRT]     = SBE_W'(mrt_sbe_increment);
   end
 
   // A field counting in the cycle of a clearing write keeps its count, the others clear
@@ -508,6 +485,17 @@ module mrw_apb_regs
     end
   end
 
+  // SCRUB_CFG
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_interval_q <= SCRUB_RESET;
+    end else if (write_scrub_cfg) begin
+      scrub_interval_q <= apb_pwdata[SCRUB_W-1:0];
+    end
+  end
+
+  assign regs_store_scrub_interval = scrub_interval_q;
+
   // COMMAND
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,76 +510,29 @@ module mrw_apb_regs
   // ---------------------------------------------------------------------
   // PER-SET-POINT CONFIGURATION
   // ---------------------------------------------------------------------
-  fsp_regs_t [NUM_FSP-1:0] fsp_regs_q;
-  fsp_regs_t               fsp_read_regs;
-  fsp_regs_t               fsp_active_regs;
-  fsp_cfg_t                eng_cfg_q;
+  logic [31:0] fsp_read_value;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fsp_regs_q <= {NUM_FSP{FSP_REGS_RESET}};
-    end else if (write_fire && decode_q.region == RGN_FSP) begin
-      for (int unsigned f = 0; f < NUM_FSP; f++) begin
-        if (32'(decode_q.fsp) == f) begin
-          unique case (decode_q.word[2:0])
-            FSP_RATE[4:2]:       fsp_regs_q[f].rate <= apb_pwdata[12:0];
-            FSP_TRAIN_CFG[4:2]: begin
-              fsp_regs_q[f].step_en <= apb_pwdata[7:0];
-              fsp_regs_q[f].passes  <= apb_pwdata[10:8];
-              fsp_regs_q[f].settle  <= apb_pwdata[23:16];
-            end
-            FSP_EYE_CFG[4:2]: begin
-              fsp_regs_q[f].coarse_step <= apb_pwdata[7:0];
-              fsp_regs_q[f].min_run     <= apb_pwdata[15:8];
-            end
-            FSP_GATE_CFG[4:2]: begin
-              fsp_regs_q[f].gate_start  <= apb_pwdata[15:0];
-              fsp_regs_q[f].gate_points <= apb_pwdata[23:16];
-            end
-            FSP_STEP_LIMIT[4:2]: fsp_regs_q[f].step_limit <= apb_pwdata[23:0];
-            FSP_UPD_CFG[4:2]: begin
-              fsp_regs_q[f].tphyupd_resp <= apb_pwdata[11:0];
-              fsp_regs_q[f].tctrlupd_max <= apb_pwdata[23:12];
-            end
-            FSP_TRACK_CFG[4:2]: begin
-              fsp_regs_q[f].track_interval <= apb_pwdata[15:0];
-              fsp_regs_q[f].osc_runtime    <= apb_pwdata[31:16];
-            end
-            default:             fsp_regs_q[f].osc_k <= apb_pwdata[23:0];
-          endcase
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    fsp_read_regs   = FSP_REGS_RESET;
-    fsp_active_regs = FSP_REGS_RESET;
-    for (int unsigned f = 0; f < NUM_FSP; f++) begin
-      if (32'(decode_q.fsp) == f) begin
-        fsp_read_regs = fsp_regs_q[f];
-      end
-      if (32'(dfi_regs_active_fsp) == f) begin
-        fsp_active_regs = fsp_regs_q[f];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_cfg_q <= engine_config(FSP_REGS_RESET, 1'b0, 1'b0);
-    end else begin
-      eng_cfg_q <= engine_config(fsp_active_regs, ctrl_track_en_q, ctrl_gate_track_en_q);
-    end
-  end
-
-  assign regs_eng_cfg = eng_cfg_q;
+  mrw_fsp_regs #(
+      .NUM_FSP(NUM_FSP)
+  ) u_fsp_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_fsp_wr           (write_fire && (decode_q.region inside {RGN_FSP, RGN_FSP2})),
+      .regs_fsp_second       (decode_q.region == RGN_FSP2),
+      .regs_fsp_sel          (decode_q.fsp),
+      .regs_fsp_word         (decode_q.word[2:0]),
+      .regs_fsp_wdata        (apb_pwdata),
+      .fsp_regs_rd_data      (fsp_read_value),
+      .dfi_regs_active_fsp   (dfi_regs_active_fsp),
+      .regs_fsp_track_en     (ctrl_track_en_q),
+      .regs_fsp_gate_track_en(ctrl_gate_track_en_q),
+      .regs_eng_cfg          (regs_eng_cfg)
+  );
 
   // ---------------------------------------------------------------------
   // READ DATA
   // ---------------------------------------------------------------------
   logic [31:0] reg_read_value;
-  logic [31:0] fsp_read_value;
   logic [31:0] read_value;
 
   always_comb begin
@@ -634,37 +575,8 @@ module mrw_apb_regs
       end
       REG_SBE_COUNT[5:2]:  reg_read_value = sbe_count_q;
       REG_PHYUPD_TO[5:2]:  reg_read_value[PHYUPD_W-1:0] = phyupd_count_q;
+      REG_SCRUB_CFG[5:2]:  reg_read_value[SCRUB_W-1:0] = scrub_interval_q;
       default:             reg_read_value = '0;
-    endcase
-  end
-
-  always_comb begin
-    fsp_read_value = '0;
-    unique case (decode_q.word[2:0])
-      FSP_RATE[4:2]: fsp_read_value[12:0] = fsp_read_regs.rate;
-      FSP_TRAIN_CFG[4:2]: begin
-        fsp_read_value[7:0]   = fsp_read_regs.step_en;
-        fsp_read_value[10:8]  = fsp_read_regs.passes;
-        fsp_read_value[23:16] = fsp_read_regs.settle;
-      end
-      FSP_EYE_CFG[4:2]: begin
-        fsp_read_value[7:0]  = fsp_read_regs.coarse_step;
-        fsp_read_value[15:8] = fsp_read_regs.min_run;
-      end
-      FSP_GATE_CFG[4:2]: begin
-        fsp_read_value[15:0]  = fsp_read_regs.gate_start;
-        fsp_read_value[23:16] = fsp_read_regs.gate_points;
-      end
-      FSP_STEP_LIMIT[4:2]: fsp_read_value[23:0] = fsp_read_regs.step_limit;
-      FSP_UPD_CFG[4:2]: begin
-        fsp_read_value[11:0]  = fsp_read_regs.tphyupd_resp;
-        fsp_read_value[23:12] = fsp_read_regs.tctrlupd_max;
-      end
-      FSP_TRACK_CFG[4:2]: begin
-        fsp_read_value[15:0]  = fsp_read_regs.track_interval;
-        fsp_read_value[31:16] = fsp_read_regs.osc_runtime;
-      end
-      default: fsp_read_value[23:0] = fsp_read_regs.osc_k;
     endcase
   end
 
@@ -673,7 +585,7 @@ module mrw_apb_regs
   always_comb begin
     unique case (decode_q.region)
       RGN_REG: read_value = reg_read_value;
-      RGN_FSP: read_value = fsp_read_value;
+      RGN_FSP, RGN_FSP2: read_value = fsp_read_value;
       RGN_MRT, RGN_DFLT: read_value = {16'h0000, table_read_data};
       default: read_value = '0;
     endcase

@@ -3,7 +3,8 @@ module mrw_cfg_tables
   import mrw_pkg::*;
 #(
     parameter int unsigned NUM_FSP = 4,
-    parameter int unsigned INC_W   = 4
+    parameter int unsigned INC_W   = 4,
+    parameter int unsigned SCRUB_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,9 @@ module mrw_cfg_tables
     output trim_data_t [NUM_KINDS-1:0] regs_drv_dflt,
     output logic       [NUM_KINDS-1:0] regs_drv_dflt_ue,
 
+    // Scrubber
+    input logic [SCRUB_W-1:0] regs_tbl_scrub_interval,  // 0 stops it
+
     // Safe state
     input  logic       safe_regs_fault,
     output ue_report_t regs_safe_mrt_ue,
@@ -42,32 +46,10 @@ module mrw_cfg_tables
   // RESET CODEWORDS
   // ---------------------------------------------------------------------
   // Worked out at elaboration because the asynchronous reset branch needs constants.
-  function automatic trim_cw_t encode_constant(input trim_data_t data);
-    trim_cw_t    cw;
-    int unsigned next_data;
-    cw        = '0;
-    next_data = 0;
-    for (int unsigned position = 1; position < TRIM_CW_W; position++) begin
-      if ((position & (position - 1)) != 0) begin
-        cw[position] = data[next_data];
-        next_data++;
-      end
-    end
-    for (int unsigned k = 0; (1 << k) < TRIM_CW_W; k++) begin
-      for (int unsigned position = 1; position < TRIM_CW_W; position++) begin
-        if (position != (1 << k) && ((position >> k) & 1) == 1) begin
-          cw[1<<k] = cw[1<<k] ^ cw[position];
-        end
-      end
-    end
-    cw[0] = ^cw[TRIM_CW_W-1:1];
-    return cw;
-  endfunction
-
   function automatic logic [NUM_KINDS-1:0][TRIM_CW_W-1:0] kind_reset_codewords();
     logic [NUM_KINDS-1:0][TRIM_CW_W-1:0] table_cw;
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
-      table_cw[k] = encode_constant(KIND_RESET_VALUE[k]);
+      table_cw[k] = secded_encode(KIND_RESET_VALUE[k]);
     end
     return table_cw;
   endfunction
@@ -214,6 +196,101 @@ module mrw_cfg_tables
   assign regs_drv_dflt_ue = row_double_q;
 
   // ---------------------------------------------------------------------
+  // SCRUBBER
+  // ---------------------------------------------------------------------
+  // One entry per step, MR entries first and then the default table row by row.
+  // A step waits for a cycle without an APB table access or an engine MR read,
+  // so its report and its write-back never meet theirs.
+  localparam int unsigned KIND_W = 4;
+  localparam logic [SCRUB_W-1:0] SCRUB_MIN_GAP = SCRUB_W'(3);
+  localparam logic [MRT_IDX_W-1:0] LAST_ENTRY = MRT_IDX_W'(MRT_ENTRIES - 1);
+  localparam logic [FSP_W-1:0] LAST_FSP = FSP_W'(NUM_FSP - 1);
+  localparam logic [KIND_W-1:0] LAST_KIND = KIND_W'(NUM_KINDS - 1);
+
+  logic     [  SCRUB_W-1:0] scrub_wait_q;  // cycles since the last step started
+  logic                     scrub_in_dflt_q;
+  logic     [MRT_IDX_W-1:0] scrub_entry_q;
+  logic     [    FSP_W-1:0] scrub_fsp_q;
+  logic     [   KIND_W-1:0] scrub_kind_q;
+  logic     [  SCRUB_W-1:0] scrub_gap;
+  logic                     scrub_step;
+  logic                     scrub_wrap;
+  trim_cw_t                 scrub_read_cw;
+  /* verilator lint_off UNUSEDSIGNAL */  // the scrub needs the codeword, not the data
+  trim_data_t               scrub_read_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  trim_cw_t                 scrub_fixed_cw;
+  logic                     scrub_single_raw;
+  logic                     scrub_double_raw;
+  logic                     scrub_mrt_single;
+  logic                     scrub_mrt_double;
+  logic                     scrub_dflt_single;
+  logic                     scrub_dflt_double;
+
+  assign scrub_gap  = (regs_tbl_scrub_interval < SCRUB_MIN_GAP) ? SCRUB_MIN_GAP
+                                                                : regs_tbl_scrub_interval;
+  assign scrub_step = (regs_tbl_scrub_interval != '0) && (scrub_wait_q >= scrub_gap)
+                      && !regs_tbl_rd && !regs_tbl_wr && !eng_regs_mrt_rd_valid;
+  assign scrub_wrap = scrub_in_dflt_q && (scrub_fsp_q == LAST_FSP) && (scrub_kind_q == LAST_KIND);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wait_q <= '0;
+    end else if (scrub_step) begin
+      scrub_wait_q <= SCRUB_W'(1);
+    end else if (scrub_wait_q != '1) begin
+      scrub_wait_q <= scrub_wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_in_dflt_q <= 1'b0;
+      scrub_entry_q   <= '0;
+      scrub_fsp_q     <= '0;
+      scrub_kind_q    <= '0;
+    end else if (scrub_step) begin
+      if (!scrub_in_dflt_q) begin
+        scrub_entry_q   <= scrub_entry_q + 1'b1;
+        scrub_in_dflt_q <= (scrub_entry_q == LAST_ENTRY);
+      end else if (scrub_kind_q != LAST_KIND) begin
+        scrub_kind_q <= scrub_kind_q + 1'b1;
+      end else begin
+        scrub_kind_q    <= '0;
+        scrub_fsp_q     <= scrub_wrap ? '0 : scrub_fsp_q + 1'b1;
+        scrub_in_dflt_q <= !scrub_wrap;
+      end
+    end
+  end
+
+  always_comb begin
+    scrub_read_cw = mrt_cw_q[scrub_entry_q];
+    if (scrub_in_dflt_q) begin
+      scrub_read_cw = '0;
+      for (int unsigned f = 0; f < NUM_FSP; f++) begin
+        for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+          if (32'(scrub_fsp_q) == f && 32'(scrub_kind_q) == k) begin
+            scrub_read_cw = dflt_cw_q[f][k];
+          end
+        end
+      end
+    end
+  end
+
+  mrw_secded_dec u_scrub_dec (
+      .dec_codeword_in (scrub_read_cw),
+      .dec_data_out    (scrub_read_data),
+      .dec_codeword_out(scrub_fixed_cw),
+      .dec_err_single  (scrub_single_raw),
+      .dec_err_double  (scrub_double_raw)
+  );
+
+  assign scrub_mrt_single  = scrub_step && !scrub_in_dflt_q && scrub_single_raw;
+  assign scrub_mrt_double  = scrub_step && !scrub_in_dflt_q && scrub_double_raw;
+  assign scrub_dflt_single = scrub_step && scrub_in_dflt_q && scrub_single_raw;
+  assign scrub_dflt_double = scrub_step && scrub_in_dflt_q && scrub_double_raw;
+
+  // ---------------------------------------------------------------------
   // MR TABLE UPDATE
   // ---------------------------------------------------------------------
   // An APB write wins over a scrub of the same entry. Two scrubs of one entry in a
@@ -230,6 +307,9 @@ module mrw_cfg_tables
       end else if (apb_mrt_single && 32'(regs_tbl_index) == e) begin
         mrt_load[e] = 1'b1;
         mrt_next[e] = apb_fixed_cw;
+      end else if (scrub_mrt_single && 32'(scrub_entry_q) == e) begin
+        mrt_load[e] = 1'b1;
+        mrt_next[e] = scrub_fixed_cw;
       end else if (eng_single && 32'(eng_regs_mrt_rd_idx) == e) begin
         mrt_load[e] = 1'b1;
         mrt_next[e] = eng_fixed_cw;
@@ -266,7 +346,9 @@ module mrw_cfg_tables
       for (int unsigned k = 0; k < NUM_KINDS; k++) begin
         logic apb_hit;
         logic row_hit;
+        logic scrub_hit;
         apb_hit         = (32'(regs_tbl_fsp) == f) && (32'(regs_tbl_index) == k);
+        scrub_hit       = (32'(scrub_fsp_q) == f) && (32'(scrub_kind_q) == k);
         row_hit         = (32'(dfi_regs_active_fsp) == f);
         dflt_load[f][k] = 1'b0;
         dflt_next[f][k] = apb_write_cw;
@@ -278,6 +360,12 @@ module mrw_cfg_tables
         end else if (apb_dflt_single && apb_hit) begin
           dflt_load[f][k] = 1'b1;
           dflt_next[f][k] = apb_fixed_cw;
+        end else if (scrub_dflt_double && scrub_hit) begin
+          dflt_load[f][k] = 1'b1;
+          dflt_next[f][k] = KIND_RESET_CW[k];
+        end else if (scrub_dflt_single && scrub_hit) begin
+          dflt_load[f][k] = 1'b1;
+          dflt_next[f][k] = scrub_fixed_cw;
         end else if (row_hit && safe_regs_fault && row_double[k]) begin
           dflt_load[f][k] = 1'b1;
           dflt_next[f][k] = KIND_RESET_CW[k];
@@ -318,6 +406,9 @@ module mrw_cfg_tables
     end else if (apb_mrt_double) begin
       regs_safe_mrt_ue.valid = 1'b1;
       regs_safe_mrt_ue.index = regs_tbl_index;
+    end else if (scrub_mrt_double) begin
+      regs_safe_mrt_ue.valid = 1'b1;
+      regs_safe_mrt_ue.index = SLOT_W'(scrub_entry_q);
     end
   end
 
@@ -327,22 +418,28 @@ module mrw_cfg_tables
       regs_safe_dflt_ue.valid = 1'b1;
       regs_safe_dflt_ue.fsp   = regs_tbl_fsp;
       regs_safe_dflt_ue.index = regs_tbl_index;
+    end else if (scrub_dflt_double) begin
+      regs_safe_dflt_ue.valid = 1'b1;
+      regs_safe_dflt_ue.fsp   = scrub_fsp_q;
+      regs_safe_dflt_ue.index = SLOT_W'(scrub_kind_q);
     end
   end
 
-  // A word seen by two decoders in one cycle counts once. An APB read of the active
-  // row is also seen by the row decoders, and both MR ports may read one entry.
+  // A word seen by two decoders in one cycle counts once. An APB read or a scrub of
+  // the active row is also seen by the row decoders, and both MR ports may read one
+  // entry. A scrub step never meets an APB or engine read.
   logic [INC_W-1:0] dflt_sbe_inc;
   logic [INC_W-1:0] mrt_sbe_inc;
   logic [INC_W-1:0] dflt_sbe_inc_q;
   logic [INC_W-1:0] mrt_sbe_inc_q;
 
   always_comb begin
-    dflt_sbe_inc = INC_W'(apb_dflt_single && (regs_tbl_fsp != dfi_regs_active_fsp));
+    dflt_sbe_inc = INC_W'(apb_dflt_single && (regs_tbl_fsp != dfi_regs_active_fsp))
+        + INC_W'(scrub_dflt_single && (scrub_fsp_q != dfi_regs_active_fsp));
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
       dflt_sbe_inc = dflt_sbe_inc + INC_W'(row_single[k]);
     end
-    mrt_sbe_inc = INC_W'(eng_single) + INC_W'(apb_mrt_single &&
+    mrt_sbe_inc = INC_W'(eng_single) + INC_W'(scrub_mrt_single) + INC_W'(apb_mrt_single &&
         !(eng_single && (regs_tbl_index[MRT_IDX_W-1:0] == eng_regs_mrt_rd_idx)));
   end
 

@@ -43,6 +43,7 @@ module mrw_lockstep
     output job_status_e                 eng_dfi_job_status,
     output logic        [     CH_W-1:0] eng_dfi_timeout_ch,
     output logic        [NUM_STEPS-1:0] eng_dfi_step_err,
+    output logic                        eng_regs_osc_reject,
     output logic        [         63:0] eng_ls_signature,
 
     // COMPARATOR
@@ -91,6 +92,7 @@ module mrw_lockstep
     job_status_e          job_status;
     logic [CH_W-1:0]      timeout_ch;
     logic [NUM_STEPS-1:0] step_err;
+    logic                 osc_reject;
   } out_dfi_t;
 
   typedef struct packed {
@@ -186,6 +188,7 @@ module mrw_lockstep
       .eng_dfi_job_status   (engine_out_a.dfi.job_status),
       .eng_dfi_timeout_ch   (engine_out_a.dfi.timeout_ch),
       .eng_dfi_step_err     (engine_out_a.dfi.step_err),
+      .eng_regs_osc_reject  (engine_out_a.dfi.osc_reject),
       .eng_ls_signature     (engine_out_a.signature)
   );
 
@@ -228,6 +231,7 @@ module mrw_lockstep
       .eng_dfi_job_status   (engine_out_b.dfi.job_status),
       .eng_dfi_timeout_ch   (engine_out_b.dfi.timeout_ch),
       .eng_dfi_step_err     (engine_out_b.dfi.step_err),
+      .eng_regs_osc_reject  (engine_out_b.dfi.osc_reject),
       .eng_ls_signature     (engine_out_b.signature)
   );
 
@@ -296,6 +300,7 @@ module mrw_lockstep
   assign eng_dfi_job_status    = engine_out_a.dfi.job_status;
   assign eng_dfi_timeout_ch    = engine_out_a.dfi.timeout_ch;
   assign eng_dfi_step_err      = engine_out_a.dfi.step_err;
+  assign eng_regs_osc_reject   = engine_out_a.dfi.osc_reject;
   assign eng_ls_signature      = engine_out_a.signature;
   assign ls_safe_mismatch      = mismatch_q;
 

@@ -101,6 +101,31 @@ package mrw_pkg;
     return KIND_NONE;
   endfunction
 
+  // SECDED encode of one trim word, usable in constants: data bits at the
+  // non-power-of-two positions 3 to 21, check bit 2^k over the positions with
+  // index bit k set, and c[0] the parity of c[21:1]
+  function automatic trim_cw_t secded_encode(input trim_data_t data);
+    trim_cw_t    cw;
+    int unsigned data_bit;
+    cw       = '0;
+    data_bit = 0;
+    for (int unsigned pos = 3; pos < TRIM_CW_W; pos++) begin
+      if ((pos & (pos - 1)) != 0) begin
+        cw[pos]  = data[data_bit];
+        data_bit = data_bit + 1;
+      end
+    end
+    for (int unsigned k = 0; (1 << k) < TRIM_CW_W; k++) begin
+      for (int unsigned pos = 3; pos < TRIM_CW_W; pos++) begin
+        if (((pos >> k) & 1) != 0 && (pos & (pos - 1)) != 0) begin
+          cw[1<<k] = cw[1<<k] ^ cw[pos];
+        end
+      end
+    end
+    cw[0] = ^cw[TRIM_CW_W-1:1];
+    return cw;
+  endfunction
+
   // ---------------------------------------------------------------------
   // ENGINE TRIM PORTS
   // ---------------------------------------------------------------------

@@ -1,4 +1,4 @@
-// Recovery MRWs after an aborted or timed-out job, and the offer hold of the command port.
+// Recovery MRWs after an aborted or timed-out job, the FIFO_WR finish and the offer hold of the command port.
 module mrw_recovery
   import mrw_pkg::*;
 #(
@@ -34,7 +34,9 @@ module mrw_recovery
     output logic                  rec_eng_cmd_ready,
 
     // COMMAND PORT
-    input  logic                  cmd_req_ready,
+    input  logic                  filt_rec_stop,       // pulse, the engines were stopped
+    input  logic                  filt_rec_block,      // the offer is held back this cycle
+    input  logic                  filt_rec_cmd_ready,
     output logic                  rec_cmd_sel,
     output logic                  rec_cmd_valid,
     output cmd_req_t              rec_cmd_req,
@@ -111,7 +113,20 @@ module mrw_recovery
   logic       [MRT_IDX_W-1:0] rd_idx_q;
   logic       [MRT_IDX_W-1:0] rd_idx_d;
 
+  // FIFO_WR FINISH
+  logic                       fifo_open_q;  // beat 0 taken, beat 1 not yet
+  logic                       fifo_open_d;
+  logic       [     CH_W-1:0] fifo_ch_q;
+  logic       [     CH_W-1:0] fifo_ch_d;
+  logic                       stop_armed_q;  // a stopped engine may leave a FIFO_WR open
+  logic                       stop_armed_d;
+  logic                       fin_valid_q;  // beat 1 of our own on offer
+  logic                       fin_valid_d;
+  cmd_req_t                   fin_req;
+
   // PORT VIEW
+  cmd_op_e                    port_op;
+  logic                       port_last;
   logic                       port_valid;
   logic       [     CH_W-1:0] port_ch;
   logic                       port_take;
@@ -121,21 +136,35 @@ module mrw_recovery
   logic       [   VREF_W-1:0] ca_code;
   logic       [   VREF_W-1:0] wr_code;
 
-  assign rec_cmd_sel = hold_valid_q || own_valid_q;
+  // Offer priority: held engine command, FIFO_WR finish, recovery MRW
+  assign rec_cmd_sel   = hold_valid_q || fin_valid_q || own_valid_q;
   assign rec_cmd_valid = rec_cmd_sel;
-  assign rec_cmd_req = hold_valid_q ? hold_req_q : own_req_q;
-  assign rec_cmd_data = hold_valid_q ? hold_data_q : '0;
+  assign rec_cmd_data  = hold_valid_q ? hold_data_q : '0;
 
-  assign port_valid = rec_cmd_sel || eng_cmd_valid;
+  always_comb begin
+    if (hold_valid_q) begin
+      rec_cmd_req = hold_req_q;
+    end else if (fin_valid_q) begin
+      rec_cmd_req = fin_req;
+    end else begin
+      rec_cmd_req = own_req_q;
+    end
+  end
+
+  // The response filter may hold an offer back. It is not on the port then,
+  // so it neither runs the offer timer nor loads the hold.
+  assign port_op = rec_cmd_sel ? rec_cmd_req.op : eng_cmd_req.op;
+  assign port_last = rec_cmd_sel ? rec_cmd_req.last : eng_cmd_req.last;
+  assign port_valid = (rec_cmd_sel || eng_cmd_valid) && !filt_rec_block;
   assign port_ch = rec_cmd_sel ? rec_cmd_req.ch : eng_cmd_req.ch;
-  assign port_take = port_valid && cmd_req_ready;
-  assign port_busy = hold_valid_q || eng_cmd_valid;
+  assign port_take = port_valid && filt_rec_cmd_ready;
+  assign port_busy = hold_valid_q || eng_cmd_valid || fin_valid_q || (stop_armed_q && fifo_open_q);
 
-  assign rec_eng_cmd_ready = cmd_req_ready && !own_valid_q && !hold_orphan_q;
+  assign rec_eng_cmd_ready = filt_rec_cmd_ready && !own_valid_q && !fin_valid_q && !hold_orphan_q;
 
   // A zero limit counts as one cycle.
   assign limit = (regs_rec_step_limit == '0) ? LIMIT_W'(1) : regs_rec_step_limit;
-  assign timer_expired = port_valid && !cmd_req_ready && (timer_q + LIMIT_W'(1) >= limit);
+  assign timer_expired = port_valid && !filt_rec_cmd_ready && (timer_q + LIMIT_W'(1) >= limit);
 
   // The reset value stands in for an uncorrectable default word.
   localparam logic [VREF_W-1:0] CA_VREF_RESET = KIND_RESET_VALUE[KIND_CA_VREF][VREF_W-1:0];
@@ -145,12 +174,12 @@ module mrw_recovery
   assign wr_code   = regs_rec_wr_vref_ue ? WR_VREF_RESET : regs_rec_wr_vref;
 
   // HOLD
-  assign hold_load = !rec_cmd_sel && eng_cmd_valid && !cmd_req_ready;
+  assign hold_load = !rec_cmd_sel && eng_cmd_valid && !filt_rec_cmd_ready && !filt_rec_block;
 
   always_comb begin
     hold_valid_d  = hold_valid_q;
     hold_orphan_d = hold_orphan_q;
-    if (hold_valid_q && cmd_req_ready) begin
+    if (hold_valid_q && filt_rec_cmd_ready) begin
       hold_valid_d  = 1'b0;
       hold_orphan_d = 1'b0;
     end else if (hold_valid_q && !eng_cmd_valid) begin
@@ -177,6 +206,51 @@ module mrw_recovery
     end else if (hold_load) begin
       hold_req_q  <= eng_cmd_req;
       hold_data_q <= eng_cmd_data;
+    end
+  end
+
+  // FIFO_WR FINISH
+  // After a stop the engines never send beat 1 of a FIFO_WR whose beat 0
+  // was taken, unless it is already on offer. The port would be left in
+  // the middle of a burst, so beat 1 is sent from here, with zero data.
+  assign fin_req = '{ch: fifo_ch_q, op: CMD_FIFO_WR, mr_addr: '0, mr_opcode: '0, last: 1'b1};
+
+  always_comb begin
+    fifo_open_d  = fifo_open_q;
+    fifo_ch_d    = fifo_ch_q;
+    fin_valid_d  = fin_valid_q;
+    stop_armed_d = stop_armed_q;
+
+    if (port_take && port_op == CMD_FIFO_WR) begin
+      fifo_open_d = !port_last;
+      fifo_ch_d   = port_ch;
+    end
+
+    if (fin_valid_q && port_take && !hold_valid_q) begin
+      fin_valid_d = 1'b0;
+    end else if (stop_armed_q && fifo_open_q && !fin_valid_q && !hold_valid_q && !eng_cmd_valid) begin
+      fin_valid_d = 1'b1;
+    end
+
+    // Armed from the stop until nothing the engines left can open a burst
+    if (filt_rec_stop) begin
+      stop_armed_d = 1'b1;
+    end else if (!fifo_open_d && !hold_valid_q && !eng_cmd_valid && !fin_valid_q) begin
+      stop_armed_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_open_q  <= 1'b0;
+      fifo_ch_q    <= '0;
+      fin_valid_q  <= 1'b0;
+      stop_armed_q <= 1'b0;
+    end else begin
+      fifo_open_q  <= fifo_open_d;
+      fifo_ch_q    <= fifo_ch_d;
+      fin_valid_q  <= fin_valid_d;
+      stop_armed_q <= stop_armed_d;
     end
   end
 
@@ -218,7 +292,7 @@ module mrw_recovery
     entry_en        = '0;
 
     // a stuck MRW left by a timeout stays on offer until it is taken
-    if (own_valid_q && cmd_req_ready) begin
+    if (own_valid_q && port_take && !hold_valid_q && !fin_valid_q) begin
       own_valid_d = 1'b0;
     end
 
@@ -277,7 +351,7 @@ module mrw_recovery
           timeout_d    = 1'b1;
           timeout_ch_d = own_ch_q;
           state_d      = REC_IDLE;
-        end else if (cmd_req_ready) begin
+        end else if (port_take && own_valid_q && !hold_valid_q && !fin_valid_q) begin
           if (own_item_q == ITEM_LAST && own_ch_q == CH_LAST) begin
             done_d  = 1'b1;
             state_d = REC_IDLE;

@@ -127,7 +127,8 @@ module mrw_top
   logic        [     CH_W-1:0]             regs_drv_rd_ch;
   logic        [   SLOT_W-1:0]             regs_drv_rd_slot;
   trim_data_t                              drv_regs_rd_data;
-  logic                                    drv_regs_sbe;
+  logic        [          7:0]             drv_regs_sbe_count;
+  logic                                    drv_regs_delta_sat;
 
   // TRIM STORE
   logic                                    drv_store_bulk_req;
@@ -151,7 +152,9 @@ module mrw_top
   logic                                    store_regs_ack;
   trim_data_t                              store_regs_rdata;
   logic                                    store_regs_ue;
-  logic                                    store_regs_sbe;
+  logic        [          7:0]             store_regs_sbe_count;
+  logic        [         15:0]             regs_store_scrub_interval;
+  logic                                    eng_regs_osc_reject;
   ue_report_t                              store_safe_ue;
   ue_report_t                              safe_store_repair;
 
@@ -203,6 +206,19 @@ module mrw_top
   cmd_req_t                                mux_cmd_req;
   logic        [   BEAT_W-1:0]             mux_cmd_data;
 
+  // RESPONSE FILTER
+  logic                                    filt_rec_stop;
+  logic                                    filt_cmd_valid;
+  logic                                    filt_rec_cmd_ready;
+  logic                                    filt_rec_block;
+  logic                                    filt_eng_rsp_valid;
+  logic        [     CH_W-1:0]             filt_eng_rsp_ch;
+  logic                                    filt_eng_rsp_last;
+  logic        [   BEAT_W-1:0]             filt_eng_rsp_data;
+  logic                                    filt_regs_rsp_err;
+  logic                                    filt_regs_drain_timeout;
+  logic        [     CH_W-1:0]             filt_regs_drain_ch;
+
   // REGISTER FILE
   mrw_apb_regs #(
       .NUM_CH      (NUM_CH),
@@ -210,61 +226,67 @@ module mrw_top
       .TAPS_PER_UI (TAPS_PER_UI),
       .NUM_FSP     (NUM_FSP)
   ) u_apb_regs (
-      .clk                    (clk),
-      .rst_n                  (rst_n_sync),
-      .apb_psel               (apb_psel),
-      .apb_penable            (apb_penable),
-      .apb_pwrite             (apb_pwrite),
-      .apb_paddr              (apb_paddr),
-      .apb_pwdata             (apb_pwdata),
-      .apb_pstrb              (apb_pstrb),
-      .apb_pprot              (apb_pprot),
-      .apb_prdata             (apb_prdata),
-      .apb_pready             (apb_pready),
-      .apb_pslverr            (apb_pslverr),
-      .regs_eng_cfg           (regs_eng_cfg),
-      .eng_regs_mrt_rd_valid  (mux_regs_mrt_rd_valid),
-      .eng_regs_mrt_rd_idx    (mux_regs_mrt_rd_idx),
-      .regs_eng_mrt_rd_data   (regs_eng_mrt_rd_data),
-      .regs_drv_dflt          (regs_drv_dflt),
-      .regs_drv_dflt_ue       (regs_drv_dflt_ue),
-      .regs_drv_rd_ch         (regs_drv_rd_ch),
-      .regs_drv_rd_slot       (regs_drv_rd_slot),
-      .drv_regs_rd_data       (drv_regs_rd_data),
-      .drv_regs_sbe           (drv_regs_sbe),
-      .regs_store_req         (regs_store_req),
-      .regs_store_we          (regs_store_we),
-      .regs_store_ch          (regs_store_ch),
-      .regs_store_fsp         (regs_store_fsp),
-      .regs_store_slot        (regs_store_slot),
-      .regs_store_wdata       (regs_store_wdata),
-      .store_regs_ack         (store_regs_ack),
-      .store_regs_rdata       (store_regs_rdata),
-      .store_regs_ue          (store_regs_ue),
-      .store_regs_sbe         (store_regs_sbe),
-      .store_init_done        (store_init_done),
-      .dfi_regs_active_fsp    (dfi_regs_active_fsp),
-      .dfi_regs_hs_busy       (dfi_regs_hs_busy),
-      .dfi_regs_hs_fsp        (dfi_regs_hs_fsp),
-      .dfi_regs_training      (dfi_regs_training),
-      .dfi_regs_complete      (dfi_regs_complete),
-      .dfi_regs_job_end       (dfi_regs_job_end),
-      .dfi_regs_job_status    (dfi_regs_job_status),
-      .dfi_regs_step_err      (dfi_regs_step_err),
-      .dfi_regs_timeout_ch    (dfi_regs_timeout_ch),
-      .dfi_regs_freq_err      (dfi_regs_freq_err),
-      .dfi_regs_phyupd_timeout(dfi_regs_phyupd_timeout),
-      .dfi_regs_valid_set     (dfi_regs_valid_set),
-      .dfi_regs_valid_clr     (dfi_regs_valid_clr),
-      .regs_dfi_sp_valid      (regs_dfi_sp_valid),
-      .safe_regs_valid_clr    (safe_regs_valid_clr),
-      .safe_regs_fault        (safe_regs_fault),
-      .safe_regs_fault_set    (safe_regs_fault_set),
-      .safe_regs_fault_info   (safe_regs_fault_info),
-      .regs_safe_clear        (regs_safe_clear),
-      .regs_safe_mrt_ue       (regs_safe_mrt_ue),
-      .regs_safe_dflt_ue      (regs_safe_dflt_ue),
-      .regs_irq               (regs_irq)
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .apb_psel                 (apb_psel),
+      .apb_penable              (apb_penable),
+      .apb_pwrite               (apb_pwrite),
+      .apb_paddr                (apb_paddr),
+      .apb_pwdata               (apb_pwdata),
+      .apb_pstrb                (apb_pstrb),
+      .apb_pprot                (apb_pprot),
+      .apb_prdata               (apb_prdata),
+      .apb_pready               (apb_pready),
+      .apb_pslverr              (apb_pslverr),
+      .regs_eng_cfg             (regs_eng_cfg),
+      .eng_regs_mrt_rd_valid    (mux_regs_mrt_rd_valid),
+      .eng_regs_mrt_rd_idx      (mux_regs_mrt_rd_idx),
+      .regs_eng_mrt_rd_data     (regs_eng_mrt_rd_data),
+      .eng_regs_osc_reject      (eng_regs_osc_reject),
+      .regs_drv_dflt            (regs_drv_dflt),
+      .regs_drv_dflt_ue         (regs_drv_dflt_ue),
+      .regs_drv_rd_ch           (regs_drv_rd_ch),
+      .regs_drv_rd_slot         (regs_drv_rd_slot),
+      .drv_regs_rd_data         (drv_regs_rd_data),
+      .drv_regs_sbe_count       (drv_regs_sbe_count),
+      .drv_regs_delta_sat       (drv_regs_delta_sat),
+      .regs_store_req           (regs_store_req),
+      .regs_store_we            (regs_store_we),
+      .regs_store_ch            (regs_store_ch),
+      .regs_store_fsp           (regs_store_fsp),
+      .regs_store_slot          (regs_store_slot),
+      .regs_store_wdata         (regs_store_wdata),
+      .store_regs_ack           (store_regs_ack),
+      .store_regs_rdata         (store_regs_rdata),
+      .store_regs_ue            (store_regs_ue),
+      .store_regs_sbe_count     (store_regs_sbe_count),
+      .regs_store_scrub_interval(regs_store_scrub_interval),
+      .store_init_done          (store_init_done),
+      .dfi_regs_active_fsp      (dfi_regs_active_fsp),
+      .dfi_regs_hs_busy         (dfi_regs_hs_busy),
+      .dfi_regs_hs_fsp          (dfi_regs_hs_fsp),
+      .dfi_regs_training        (dfi_regs_training),
+      .dfi_regs_complete        (dfi_regs_complete),
+      .dfi_regs_job_end         (dfi_regs_job_end),
+      .dfi_regs_job_status      (dfi_regs_job_status),
+      .dfi_regs_step_err        (dfi_regs_step_err),
+      .dfi_regs_timeout_ch      (dfi_regs_timeout_ch),
+      .dfi_regs_freq_err        (dfi_regs_freq_err),
+      .dfi_regs_phyupd_timeout  (dfi_regs_phyupd_timeout),
+      .dfi_regs_valid_set       (dfi_regs_valid_set),
+      .dfi_regs_valid_clr       (dfi_regs_valid_clr),
+      .regs_dfi_sp_valid        (regs_dfi_sp_valid),
+      .safe_regs_valid_clr      (safe_regs_valid_clr),
+      .safe_regs_fault          (safe_regs_fault),
+      .safe_regs_fault_set      (safe_regs_fault_set),
+      .safe_regs_fault_info     (safe_regs_fault_info),
+      .regs_safe_clear          (regs_safe_clear),
+      .regs_safe_mrt_ue         (regs_safe_mrt_ue),
+      .regs_safe_dflt_ue        (regs_safe_dflt_ue),
+      .filt_regs_rsp_err        (filt_regs_rsp_err),
+      .filt_regs_drain_timeout  (filt_regs_drain_timeout),
+      .filt_regs_drain_ch       (filt_regs_drain_ch),
+      .regs_irq                 (regs_irq)
   );
 
   assign regs_dfi_tphyupd_resp = regs_eng_cfg.tphyupd_resp;
@@ -277,32 +299,33 @@ module mrw_top
       .TAPS_PER_UI (TAPS_PER_UI),
       .NUM_FSP     (NUM_FSP)
   ) u_trim_store (
-      .clk                 (clk),
-      .rst_n               (rst_n_sync),
-      .safe_store_repair   (safe_store_repair),
-      .store_init_done     (store_init_done),
-      .drv_store_bulk_req  (drv_store_bulk_req),
-      .drv_store_bulk_fsp  (drv_store_bulk_fsp),
-      .store_drv_bulk_valid(store_drv_bulk_valid),
-      .store_drv_bulk_slot (store_drv_bulk_slot),
-      .store_drv_bulk_cw   (store_drv_bulk_cw),
-      .store_drv_bulk_done (store_drv_bulk_done),
-      .drv_store_mir_valid (drv_store_mir_valid),
-      .drv_store_mir_fsp   (drv_store_mir_fsp),
-      .drv_store_mir_slot  (drv_store_mir_slot),
-      .drv_store_mir_cw    (drv_store_mir_cw),
-      .store_drv_mir_ready (store_drv_mir_ready),
-      .regs_store_req      (regs_store_req),
-      .regs_store_we       (regs_store_we),
-      .regs_store_ch       (regs_store_ch),
-      .regs_store_fsp      (regs_store_fsp),
-      .regs_store_slot     (regs_store_slot),
-      .regs_store_wdata    (regs_store_wdata),
-      .store_regs_ack      (store_regs_ack),
-      .store_regs_rdata    (store_regs_rdata),
-      .store_regs_ue       (store_regs_ue),
-      .store_regs_sbe      (store_regs_sbe),
-      .store_safe_ue       (store_safe_ue)
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .safe_store_repair        (safe_store_repair),
+      .store_init_done          (store_init_done),
+      .drv_store_bulk_req       (drv_store_bulk_req),
+      .drv_store_bulk_fsp       (drv_store_bulk_fsp),
+      .store_drv_bulk_valid     (store_drv_bulk_valid),
+      .store_drv_bulk_slot      (store_drv_bulk_slot),
+      .store_drv_bulk_cw        (store_drv_bulk_cw),
+      .store_drv_bulk_done      (store_drv_bulk_done),
+      .drv_store_mir_valid      (drv_store_mir_valid),
+      .drv_store_mir_fsp        (drv_store_mir_fsp),
+      .drv_store_mir_slot       (drv_store_mir_slot),
+      .drv_store_mir_cw         (drv_store_mir_cw),
+      .store_drv_mir_ready      (store_drv_mir_ready),
+      .regs_store_req           (regs_store_req),
+      .regs_store_we            (regs_store_we),
+      .regs_store_ch            (regs_store_ch),
+      .regs_store_fsp           (regs_store_fsp),
+      .regs_store_slot          (regs_store_slot),
+      .regs_store_wdata         (regs_store_wdata),
+      .store_regs_ack           (store_regs_ack),
+      .store_regs_rdata         (store_regs_rdata),
+      .store_regs_ue            (store_regs_ue),
+      .store_regs_sbe_count     (store_regs_sbe_count),
+      .regs_store_scrub_interval(regs_store_scrub_interval),
+      .store_safe_ue            (store_safe_ue)
   );
 
   // ACTIVE BANK AND TRIM BUS
@@ -336,7 +359,8 @@ module mrw_top
       .regs_drv_rd_ch      (regs_drv_rd_ch),
       .regs_drv_rd_slot    (regs_drv_rd_slot),
       .drv_regs_rd_data    (drv_regs_rd_data),
-      .drv_regs_sbe        (drv_regs_sbe),
+      .drv_regs_sbe_count  (drv_regs_sbe_count),
+      .drv_regs_delta_sat  (drv_regs_delta_sat),
       .drv_store_bulk_req  (drv_store_bulk_req),
       .drv_store_bulk_fsp  (drv_store_bulk_fsp),
       .store_drv_bulk_valid(store_drv_bulk_valid),
@@ -461,10 +485,10 @@ module mrw_top
       .regs_eng_mrt_rd_data (regs_eng_mrt_rd_data),
       .drv_eng_trim_rd_data (drv_eng_trim_rd_data),
       .cmd_req_ready        (rec_eng_cmd_ready),
-      .cmd_rsp_valid        (cmd_rsp_valid),
-      .cmd_rsp_ch           (cmd_rsp_ch),
-      .cmd_rsp_last         (cmd_rsp_last),
-      .cmd_rsp_data         (cmd_rsp_data),
+      .cmd_rsp_valid        (filt_eng_rsp_valid),
+      .cmd_rsp_ch           (filt_eng_rsp_ch),
+      .cmd_rsp_last         (filt_eng_rsp_last),
+      .cmd_rsp_data         (filt_eng_rsp_data),
       .phy_gate_early       (eng_gate_early),
       .phy_gate_late        (eng_gate_late),
       .eng_cmd_valid        (eng_cmd_valid),
@@ -481,6 +505,7 @@ module mrw_top
       .eng_dfi_job_status   (eng_dfi_job_status),
       .eng_dfi_timeout_ch   (eng_dfi_timeout_ch),
       .eng_dfi_step_err     (eng_dfi_step_err),
+      .eng_regs_osc_reject  (eng_regs_osc_reject),
       .eng_ls_signature     (eng_ls_signature),
       .ls_safe_mismatch     (ls_safe_mismatch)
   );
@@ -508,7 +533,9 @@ module mrw_top
       .eng_cmd_req          (eng_cmd_req),
       .eng_cmd_data         (eng_cmd_data),
       .rec_eng_cmd_ready    (rec_eng_cmd_ready),
-      .cmd_req_ready        (cmd_req_ready),
+      .filt_rec_stop        (filt_rec_stop),
+      .filt_rec_block       (filt_rec_block),
+      .filt_rec_cmd_ready   (filt_rec_cmd_ready),
       .rec_cmd_sel          (rec_cmd_sel),
       .rec_cmd_valid        (rec_cmd_valid),
       .rec_cmd_req          (rec_cmd_req),
@@ -523,16 +550,48 @@ module mrw_top
   assign mux_cmd_req           = rec_cmd_sel ? rec_cmd_req : eng_cmd_req;
   assign mux_cmd_data          = rec_cmd_sel ? rec_cmd_data : eng_cmd_data;
 
-  // PORTS
-  assign cmd_req_valid         = mux_cmd_valid;
-  assign cmd_req_ch            = mux_cmd_req.ch;
-  assign cmd_req_op            = mux_cmd_req.op;
-  assign cmd_req_mr_addr       = mux_cmd_req.mr_addr;
-  assign cmd_req_mr_opcode     = mux_cmd_req.mr_opcode;
-  assign cmd_req_last          = mux_cmd_req.last;
-  assign cmd_req_data          = mux_cmd_data;
+  // OWED RESPONSES
+  mrw_rsp_filter #(
+      .NUM_CH      (NUM_CH),
+      .LANES_PER_CH(LANES_PER_CH)
+  ) u_rsp_filter (
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .safe_eng_abort         (safe_eng_abort),
+      .eng_filt_job_done      (eng_dfi_job_done),
+      .eng_filt_job_status    (eng_dfi_job_status),
+      .regs_filt_step_limit   (regs_eng_cfg.step_limit),
+      .filt_rec_stop          (filt_rec_stop),
+      .mux_filt_cmd_valid     (mux_cmd_valid),
+      .mux_filt_cmd_ch        (mux_cmd_req.ch),
+      .mux_filt_cmd_op        (mux_cmd_req.op),
+      .cmd_req_ready          (cmd_req_ready),
+      .filt_cmd_valid         (filt_cmd_valid),
+      .filt_rec_cmd_ready     (filt_rec_cmd_ready),
+      .filt_rec_block         (filt_rec_block),
+      .cmd_rsp_valid          (cmd_rsp_valid),
+      .cmd_rsp_ch             (cmd_rsp_ch),
+      .cmd_rsp_last           (cmd_rsp_last),
+      .cmd_rsp_data           (cmd_rsp_data),
+      .filt_eng_rsp_valid     (filt_eng_rsp_valid),
+      .filt_eng_rsp_ch        (filt_eng_rsp_ch),
+      .filt_eng_rsp_last      (filt_eng_rsp_last),
+      .filt_eng_rsp_data      (filt_eng_rsp_data),
+      .filt_regs_rsp_err      (filt_regs_rsp_err),
+      .filt_regs_drain_timeout(filt_regs_drain_timeout),
+      .filt_regs_drain_ch     (filt_regs_drain_ch)
+  );
 
-  assign fault                 = safe_fault;
-  assign irq                   = regs_irq;
+  // PORTS
+  assign cmd_req_valid     = filt_cmd_valid;
+  assign cmd_req_ch        = mux_cmd_req.ch;
+  assign cmd_req_op        = mux_cmd_req.op;
+  assign cmd_req_mr_addr   = mux_cmd_req.mr_addr;
+  assign cmd_req_mr_opcode = mux_cmd_req.mr_opcode;
+  assign cmd_req_last      = mux_cmd_req.last;
+  assign cmd_req_data      = mux_cmd_data;
+
+  assign fault             = safe_fault;
+  assign irq               = regs_irq;
 
 endmodule

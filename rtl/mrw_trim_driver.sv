@@ -8,7 +8,8 @@ module mrw_trim_driver
     /* verilator lint_off UNUSEDPARAM */  // set-point indexes arrive already in range
     parameter  int unsigned NUM_FSP      = 4,
     /* verilator lint_on UNUSEDPARAM */
-    localparam int unsigned VREF_W       = 7
+    localparam int unsigned VREF_W       = 7,
+    localparam int unsigned SBE_COUNT_W  = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,7 +37,8 @@ module mrw_trim_driver
     input  logic       [     CH_W-1:0] regs_drv_rd_ch,
     input  logic       [   SLOT_W-1:0] regs_drv_rd_slot,
     output trim_data_t                 drv_regs_rd_data,
-    output logic                       drv_regs_sbe,
+    output logic       [SBE_COUNT_W-1:0] drv_regs_sbe_count,
+    output logic                         drv_regs_delta_sat,
 
     // SAFE STATE
     input  logic       safe_drv_freeze,
@@ -68,10 +70,14 @@ module mrw_trim_driver
 
   localparam int unsigned LANE0_WORDS = LANE_WORDS + CH_WORDS;
   localparam int unsigned WORDS = LANE_WORDS * LANES_PER_CH + CH_WORDS;
-  localparam int unsigned NUM_CHECK = 5;
   localparam int unsigned TAP_SUM_W = 10;
   localparam int unsigned OFS_SUM_W = TRIM_DATA_W + 1;
   localparam int unsigned STEP_W = 4;
+  localparam int unsigned CH_COUNT_W = $clog2(WORDS + 1);
+  // At least one bit above the output, so the clamp compare is never constant
+  localparam int unsigned SUM_COUNT_W = ($clog2(NUM_CH * WORDS + 1) > SBE_COUNT_W) ?
+      $clog2(NUM_CH * WORDS + 1) : SBE_COUNT_W + 1;
+  localparam int unsigned SBE_COUNT_MAX = (1 << SBE_COUNT_W) - 1;
 
   localparam logic signed [TAP_SUM_W-1:0] TAPS = TAP_SUM_W'(TAPS_PER_UI);
   localparam logic [7:0] TAP_MAX = 8'(TAPS_PER_UI - 1);
@@ -104,33 +110,10 @@ module mrw_trim_driver
     return table_out;
   endfunction
 
-  // Reset values need the codeword as a constant, which the encoder module cannot give.
-  function automatic trim_cw_t encode_const(input trim_data_t data);
-    trim_cw_t    cw;
-    int unsigned data_bit;
-    cw       = '0;
-    data_bit = 0;
-    for (int unsigned pos = 1; pos < TRIM_CW_W; pos++) begin
-      if ((pos & (pos - 1)) != 0) begin
-        cw[pos]  = data[data_bit];
-        data_bit = data_bit + 1;
-      end
-    end
-    for (int unsigned k = 0; k < NUM_CHECK; k++) begin
-      for (int unsigned pos = 1; pos < TRIM_CW_W; pos++) begin
-        if (((pos >> k) & 1) != 0) begin
-          cw[1<<k] = cw[1<<k] ^ cw[pos];
-        end
-      end
-    end
-    cw[0] = ^cw[TRIM_CW_W-1:1];
-    return cw;
-  endfunction
-
   function automatic word_cw_vec_t reset_table(input word_slot_vec_t slots);
     word_cw_vec_t table_out;
     for (int unsigned w = 0; w < WORDS; w++) begin
-      table_out[w] = encode_const(KIND_RESET_VALUE[slot_kind(slots[w])]);
+      table_out[w] = secded_encode(KIND_RESET_VALUE[slot_kind(slots[w])]);
     end
     return table_out;
   endfunction
@@ -144,16 +127,19 @@ module mrw_trim_driver
   // ---------------------------------------------------------------------
   // Split-form add with one carry or borrow across the UI boundary, saturating
   // at {0, 0} and {255, T-1}.
-  function automatic trim_data_t delay_add(input trim_data_t word, input logic [STEP_W-1:0] step);
+  function automatic trim_data_t delay_add(input trim_data_t word, input logic [STEP_W-1:0] step,
+                                           output logic saturated);
     logic signed [TAP_SUM_W-1:0] tap_sum;
     logic        [          7:0] ui;
     delay_t                      result;
-    ui = word[15:8];
+    ui        = word[15:8];
+    saturated = 1'b0;
     tap_sum = $signed({2'b00, word[7:0]}) +
         $signed({{(TAP_SUM_W - STEP_W) {step[STEP_W-1]}}, step});
     if (tap_sum < 0) begin
       if (ui == '0) begin
-        result = '0;
+        result    = '0;
+        saturated = 1'b1;
       end else begin
         result.ui  = ui - 1'b1;
         result.tap = 8'(tap_sum + TAPS);
@@ -162,6 +148,7 @@ module mrw_trim_driver
       if (ui == UI_MAX) begin
         result.ui  = UI_MAX;
         result.tap = TAP_MAX;
+        saturated  = 1'b1;
       end else begin
         result.ui  = ui + 1'b1;
         result.tap = 8'(tap_sum - TAPS);
@@ -174,9 +161,11 @@ module mrw_trim_driver
   endfunction
 
   // Signed tap count, saturating at the ends of the 16-bit range
-  function automatic trim_data_t offset_add(input trim_data_t word, input logic [STEP_W-1:0] step);
+  function automatic trim_data_t offset_add(input trim_data_t word, input logic [STEP_W-1:0] step,
+                                            output logic saturated);
     logic [OFS_SUM_W-1:0] sum;
     sum = {word[TRIM_DATA_W-1], word} + {{(OFS_SUM_W - STEP_W) {step[STEP_W-1]}}, step};
+    saturated = (sum[OFS_SUM_W-1-:2] == 2'b01) || (sum[OFS_SUM_W-1-:2] == 2'b10);
     case (sum[OFS_SUM_W-1-:2])
       2'b01:   return 16'h7FFF;
       2'b10:   return 16'h8000;
@@ -189,16 +178,25 @@ module mrw_trim_driver
   // ---------------------------------------------------------------------
   trim_cw_t                           active_cw_q [NUM_CH][WORDS];
   logic       [NUM_CH-1:0][WORDS-1:0] dirty_q;
+  logic       [NUM_CH-1:0][WORDS-1:0] poison_q;  // uncorrectable since the last load
 
+  trim_cw_t   [NUM_CH-1:0][WORDS-1:0] word_raw;
   trim_data_t [NUM_CH-1:0][WORDS-1:0] word_data;
   trim_cw_t   [NUM_CH-1:0][WORDS-1:0] word_cw;
   logic       [NUM_CH-1:0][WORDS-1:0] word_single;
   logic       [NUM_CH-1:0][WORDS-1:0] word_double;
+  logic       [NUM_CH-1:0][WORDS-1:0] word_bad;
+
+  // A poisoned word stays bad even if a further upset makes it look correctable,
+  // because its correction would then write wrong data.
+  assign word_bad = word_double | poison_q;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
     for (genvar w = 0; w < WORDS; w++) begin : g_word
+      assign word_raw[ch][w] = active_cw_q[ch][w];
+
       mrw_secded_dec u_dec (
-          .dec_codeword_in (active_cw_q[ch][w]),
+          .dec_codeword_in (word_raw[ch][w]),
           .dec_data_out    (word_data[ch][w]),
           .dec_codeword_out(word_cw[ch][w]),
           .dec_err_single  (word_single[ch][w]),
@@ -231,31 +229,45 @@ module mrw_trim_driver
   // DELTA DATAPATH
   // ---------------------------------------------------------------------
   logic                         delta_take;
+  logic                         delta_lane_bad;
   trim_data_t [DQ_PER_LANE-1:0] delta_delay_in;
   trim_data_t                   delta_ofs_in;
   trim_data_t [DQ_PER_LANE-1:0] delta_delay_out;
   trim_data_t                   delta_ofs_out;
   trim_cw_t   [DQ_PER_LANE-1:0] delta_delay_cw;
   trim_cw_t                     delta_ofs_cw;
+  logic       [DQ_PER_LANE-1:0] delta_delay_sat;
+  logic                         delta_ofs_sat;
+  logic                         delta_sat;
 
   // One lane of one channel moves per cycle, so the arithmetic is shared.
+  // A lane with a poisoned target word takes no part of the delta, so the lane
+  // never holds a mix of moved and unmoved delays.
   always_comb begin
     delta_take     = 1'b0;
+    delta_lane_bad = 1'b0;
     delta_delay_in = '0;
     delta_ofs_in   = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       for (int unsigned lane = 0; lane < LANES_PER_CH; lane++) begin
         if ((eng_drv_delta.ch == CH_W'(ch)) && (eng_drv_delta.lane == LANE_W'(lane))) begin
-          delta_take = eng_drv_delta.valid && dfi_drv_win_open[ch] && !safe_drv_freeze;
           for (int unsigned dq = 0; dq < DQ_PER_LANE; dq++) begin
             delta_delay_in[dq] = word_data[ch][word_index(lane, SLOT_WR_DQ0+dq)];
           end
           if (eng_drv_delta.gate) begin
             delta_delay_in[0] = word_data[ch][word_index(lane, SLOT_GATE)];
             delta_ofs_in      = word_data[ch][word_index(lane, SLOT_GATE_OFS)];
+            delta_lane_bad    = word_bad[ch][word_index(lane, SLOT_GATE)]
+                                || word_bad[ch][word_index(lane, SLOT_GATE_OFS)];
           end else begin
-            delta_ofs_in = word_data[ch][word_index(lane, SLOT_WR_OFS)];
+            delta_ofs_in   = word_data[ch][word_index(lane, SLOT_WR_OFS)];
+            delta_lane_bad = word_bad[ch][word_index(lane, SLOT_WR_OFS)];
+            for (int unsigned dq = 0; dq < DQ_PER_LANE; dq++) begin
+              delta_lane_bad |= word_bad[ch][word_index(lane, SLOT_WR_DQ0+dq)];
+            end
           end
+          delta_take = eng_drv_delta.valid && dfi_drv_win_open[ch] && !safe_drv_freeze
+                       && !delta_lane_bad;
         end
       end
     end
@@ -263,9 +275,11 @@ module mrw_trim_driver
 
   always_comb begin
     for (int unsigned dq = 0; dq < DQ_PER_LANE; dq++) begin
-      delta_delay_out[dq] = delay_add(delta_delay_in[dq], eng_drv_delta.step);
+      delta_delay_out[dq] = delay_add(delta_delay_in[dq], eng_drv_delta.step, delta_delay_sat[dq]);
     end
-    delta_ofs_out = offset_add(delta_ofs_in, eng_drv_delta.step);
+    delta_ofs_out = offset_add(delta_ofs_in, eng_drv_delta.step, delta_ofs_sat);
+    delta_sat = delta_take && (delta_ofs_sat
+                               || (eng_drv_delta.gate ? delta_delay_sat[0] : |delta_delay_sat));
   end
 
   for (genvar dq = 0; dq < DQ_PER_LANE; dq++) begin : g_delta_enc
@@ -318,7 +332,8 @@ module mrw_trim_driver
       drv_store_mir_cw[ch]    = '0;
       for (int unsigned w = 0; w < WORDS; w++) begin
         drv_store_mir_slot[ch] |= WORD_SLOT[w] & {SLOT_W{mir_pick[ch][w]}};
-        drv_store_mir_cw[ch] |= word_cw[ch][w] & {TRIM_CW_W{mir_pick[ch][w]}};
+        drv_store_mir_cw[ch] |= (poison_q[ch][w] ? word_raw[ch][w] : word_cw[ch][w])
+                                & {TRIM_CW_W{mir_pick[ch][w]}};
       end
     end
   end
@@ -336,6 +351,7 @@ module mrw_trim_driver
   /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
   logic     [NUM_CH-1:0][WORDS-1:0] word_write;  // any write but a correction
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [NUM_CH-1:0][WORDS-1:0] word_load;
   logic     [NUM_CH-1:0][WORDS-1:0] dirty_next;
   logic     [NUM_CH-1:0][WORDS-1:0] dirty_en;
 
@@ -356,7 +372,8 @@ module mrw_trim_driver
         lane = WORD_SLOT[w][SLOT_W-1:5];
         dq = WORD_SLOT[w][2:0];
 
-        train_hit = wr_take && (eng_drv_trim_wr.ch == CH_W'(ch)) && (wr_kind == kind)
+        train_hit = wr_take && !word_bad[ch][w] && (eng_drv_trim_wr.ch == CH_W'(ch))
+                    && (wr_kind == kind)
                     && ((eng_drv_trim_wr.mode == TWR_CHANNEL)
                         || ((eng_drv_trim_wr.slot[SLOT_W-1:5] == lane)
                             && ((eng_drv_trim_wr.mode == TWR_LANE)
@@ -400,9 +417,10 @@ module mrw_trim_driver
           word_next[ch][w] = delta_cw;
           changed          = (delta_data != word_data[ch][w]);
         end else begin
-          word_en[ch][w] = word_single[ch][w];
+          word_en[ch][w] = word_single[ch][w] && !poison_q[ch][w];
         end
         word_write[ch][w] = load_ch[ch] || bulk_hit || train_hit || delta_hit;
+        word_load[ch][w] = load_ch[ch] || bulk_hit;
 
         // A load clears the bit, and a mark in the same cycle wins over a take.
         dirty_en[ch][w] = load_ch[ch] || bulk_hit || changed || dfi_drv_mirror_all
@@ -431,6 +449,21 @@ module mrw_trim_driver
     end
   end
 
+  // POISON FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q <= '0;
+    end else begin
+      for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+        for (int unsigned w = 0; w < WORDS; w++) begin
+          if (word_load[ch][w] || word_double[ch][w]) begin
+            poison_q[ch][w] <= !word_load[ch][w];
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_q <= '0;
@@ -448,7 +481,7 @@ module mrw_trim_driver
   // ---------------------------------------------------------------------
   // TRIM BUS
   // ---------------------------------------------------------------------
-  // An uncorrectable word holds its output until the safe-state load replaces it.
+  // A poisoned word holds its output until a load replaces it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -465,24 +498,24 @@ module mrw_trim_driver
       end
     end else begin
       for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-        if (!word_double[ch][CA_DLY_WORD]) begin
+        if (!word_bad[ch][CA_DLY_WORD]) begin
           trim_ca_dly[ch] <= word_data[ch][CA_DLY_WORD];
         end
         for (int unsigned lane = 0; lane < LANES_PER_CH; lane++) begin
-          if (!word_double[ch][word_index(lane, SLOT_WL_DQS)]) begin
+          if (!word_bad[ch][word_index(lane, SLOT_WL_DQS)]) begin
             trim_wl_dqs[ch][lane] <= word_data[ch][word_index(lane, SLOT_WL_DQS)];
           end
-          if (!word_double[ch][word_index(lane, SLOT_GATE)]) begin
+          if (!word_bad[ch][word_index(lane, SLOT_GATE)]) begin
             trim_gate[ch][lane] <= word_data[ch][word_index(lane, SLOT_GATE)];
           end
-          if (!word_double[ch][word_index(lane, SLOT_RD_VREF)]) begin
+          if (!word_bad[ch][word_index(lane, SLOT_RD_VREF)]) begin
             trim_rd_vref[ch][lane] <= word_data[ch][word_index(lane, SLOT_RD_VREF)][VREF_W-1:0];
           end
           for (int unsigned dq = 0; dq < DQ_PER_LANE; dq++) begin
-            if (!word_double[ch][word_index(lane, SLOT_RD_DQ0+dq)]) begin
+            if (!word_bad[ch][word_index(lane, SLOT_RD_DQ0+dq)]) begin
               trim_rd_dq[ch][lane][dq] <= word_data[ch][word_index(lane, SLOT_RD_DQ0+dq)];
             end
-            if (!word_double[ch][word_index(lane, SLOT_WR_DQ0+dq)]) begin
+            if (!word_bad[ch][word_index(lane, SLOT_WR_DQ0+dq)]) begin
               trim_wr_dq[ch][lane][dq] <= word_data[ch][word_index(lane, SLOT_WR_DQ0+dq)];
             end
           end
@@ -561,7 +594,7 @@ module mrw_trim_driver
     active_ue.fsp = dfi_drv_active_fsp;
     for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
       for (int w = WORDS - 1; w >= 0; w--) begin
-        if (word_double[ch][w]) begin
+        if (word_bad[ch][w]) begin
           active_ue.valid = 1'b1;
           active_ue.ch    = CH_W'(ch);
           active_ue.index = WORD_SLOT[w];
@@ -590,11 +623,43 @@ module mrw_trim_driver
     if (!rst_n) begin
       drv_safe_active_ue <= '0;
       drv_safe_dflt_ue   <= '0;
-      drv_regs_sbe       <= 1'b0;
+      drv_regs_delta_sat <= 1'b0;
     end else begin
       drv_safe_active_ue <= active_ue;
       drv_safe_dflt_ue   <= dflt_ue;
-      drv_regs_sbe       <= |word_single;
+      drv_regs_delta_sat <= delta_sat;
+    end
+  end
+
+  // CORRECTION COUNT
+  // Every corrected word counts. The sum over all words is split into a count
+  // per channel and a total, one register stage each, to keep the adder tree
+  // off the decoders' path. A poisoned word is not corrected.
+  logic [NUM_CH-1:0][CH_COUNT_W-1:0] sbe_ch_count;
+  logic [NUM_CH-1:0][CH_COUNT_W-1:0] sbe_ch_count_q;
+  logic [ SUM_COUNT_W-1:0]            sbe_sum;
+
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      sbe_ch_count[ch] = '0;
+      for (int unsigned w = 0; w < WORDS; w++) begin
+        sbe_ch_count[ch] += CH_COUNT_W'(word_single[ch][w] && !poison_q[ch][w]);
+      end
+    end
+    sbe_sum = '0;
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      sbe_sum += SUM_COUNT_W'(sbe_ch_count_q[ch]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sbe_ch_count_q     <= '0;
+      drv_regs_sbe_count <= '0;
+    end else begin
+      sbe_ch_count_q     <= sbe_ch_count;
+      drv_regs_sbe_count <= (sbe_sum > SUM_COUNT_W'(SBE_COUNT_MAX)) ? SBE_COUNT_W'(SBE_COUNT_MAX)
+                                                                    : SBE_COUNT_W'(sbe_sum);
     end
   end
 

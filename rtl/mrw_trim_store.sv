@@ -1,13 +1,15 @@
-// Shadow trim banks, one RAM per channel, with the init sweep and a per-bank arbiter.
+// Shadow trim banks, one RAM per channel, with the init sweep, the scrubber and a per-bank arbiter.
 module mrw_trim_store
   import mrw_pkg::*;
 #(
-    parameter int unsigned NUM_CH       = 2,
-    parameter int unsigned LANES_PER_CH = 2,
+    parameter  int unsigned NUM_CH       = 2,
+    parameter  int unsigned LANES_PER_CH = 2,
     /* verilator lint_off UNUSEDPARAM */  // the store holds codewords and never does delay arithmetic
-    parameter int unsigned TAPS_PER_UI  = 64,
+    parameter  int unsigned TAPS_PER_UI  = 64,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned NUM_FSP      = 4
+    parameter  int unsigned NUM_FSP      = 4,
+    localparam int unsigned SBE_COUNT_W  = 8,
+    localparam int unsigned SCRUB_W      = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +41,10 @@ module mrw_trim_store
     output logic                    store_regs_ack,
     output trim_data_t              store_regs_rdata,
     output logic                    store_regs_ue,
-    output logic                    store_regs_sbe,
+    output logic       [SBE_COUNT_W-1:0] store_regs_sbe_count,
+
+    // SCRUBBER
+    input logic [SCRUB_W-1:0] regs_store_scrub_interval,  // 0 stops it
 
     // FAULTS AND REPAIR
     output ue_report_t store_safe_ue,
@@ -134,13 +139,14 @@ module mrw_trim_store
   logic [ FSP_W-1:0] bulk_fsp_q;
   logic [SLOT_W-1:0] bulk_slot_q;
   logic              bulk_step;
+  logic              scrub_rd_q;  // write-back cycle of a scrub step
   logic              bulk_start;
   logic              repair_take;
 
   // The stream reads every bank in step, so it waits as a whole for the sweep
   // and for a repair in any bank.
   assign repair_take = safe_store_repair.valid && !sweep_active_q;
-  assign bulk_step   = bulk_active_q && !sweep_active_q && !repair_take;
+  assign bulk_step   = bulk_active_q && !sweep_active_q && !repair_take && !scrub_rd_q;
   assign bulk_start  = drv_store_bulk_req && !bulk_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,6 +174,80 @@ module mrw_trim_store
   end
 
   // ---------------------------------------------------------------------
+  // SCRUBBER
+  // ---------------------------------------------------------------------
+  // A step reads one address in every bank and writes the corrected codeword
+  // back in the next cycle. No other client gets a bank in that cycle, so no
+  // write can land between the read and the write-back and be undone by it.
+  localparam logic [SCRUB_W-1:0] SCRUB_MIN_GAP = SCRUB_W'(3);
+
+  logic [ SCRUB_W-1:0] scrub_wait_q;  // cycles since the last step started
+  logic [   FSP_W-1:0] scrub_fsp_q;
+  logic [  SLOT_W-1:0] scrub_slot_q;
+  logic [  ADDR_W-1:0] scrub_rd_addr_q;
+  logic [   FSP_W-1:0] scrub_rd_fsp_q;
+  logic [  SLOT_W-1:0] scrub_rd_slot_q;
+  logic [ SCRUB_W-1:0] scrub_gap;
+  logic                scrub_due;
+  logic                scrub_issue;
+  logic                scrub_last;
+  logic                apb_scrub_spent_q;
+
+  assign scrub_gap  = (regs_store_scrub_interval < SCRUB_MIN_GAP) ? SCRUB_MIN_GAP
+                                                                  : regs_store_scrub_interval;
+  assign scrub_due  = (regs_store_scrub_interval != '0) && (scrub_wait_q >= scrub_gap);
+  assign scrub_last = (scrub_slot_q == LAST_SLOT) && (scrub_fsp_q == LAST_FSP);
+
+  // Every higher client must leave every bank free, and no repair may be due in
+  // the write-back cycle. A repair follows its report by one cycle, so a report
+  // in this cycle holds the step back.
+  assign scrub_issue = scrub_due && !sweep_active_q && !repair_take && !bulk_active_q
+                       && !scrub_rd_q && !(|drv_store_mir_valid) && !store_safe_ue.valid
+                       && !apb_scrub_spent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wait_q <= '0;
+    end else if (scrub_issue) begin
+      scrub_wait_q <= SCRUB_W'(1);
+    end else if (scrub_wait_q != '1) begin
+      scrub_wait_q <= scrub_wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_slot_q <= '0;
+      scrub_fsp_q  <= '0;
+    end else if (scrub_issue) begin
+      scrub_slot_q <= (scrub_slot_q == LAST_SLOT) ? '0 : scrub_slot_q + 1'b1;
+      if (scrub_slot_q == LAST_SLOT) begin
+        scrub_fsp_q <= scrub_last ? '0 : scrub_fsp_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_rd_q <= 1'b0;
+    end else begin
+      scrub_rd_q <= scrub_issue;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_rd_addr_q <= '0;
+      scrub_rd_fsp_q  <= '0;
+      scrub_rd_slot_q <= '0;
+    end else if (scrub_issue) begin
+      scrub_rd_addr_q <= bank_addr(scrub_fsp_q, scrub_slot_q);
+      scrub_rd_fsp_q  <= scrub_fsp_q;
+      scrub_rd_slot_q <= scrub_slot_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // APB REQUEST
   // ---------------------------------------------------------------------
   logic                     apb_rd_q;  // access in the RAM read cycle
@@ -187,8 +267,19 @@ module mrw_trim_store
   assign apb_bank_valid = (32'(regs_store_ch) < NUM_CH);
 
   // Mirror writes that arrive after the APB access cannot hold it off for
-  // longer than one bank's worth of words, which bounds the APB wait.
+  // longer than one bank's worth of words, which bounds the APB wait. The
+  // scrubber gets one step ahead of a waiting access.
   assign apb_mir_spent  = (apb_mir_count_q == MIR_BUDGET);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_scrub_spent_q <= 1'b0;
+    end else if (apb_issue || !apb_wait) begin
+      apb_scrub_spent_q <= 1'b0;
+    end else if (scrub_issue) begin
+      apb_scrub_spent_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // REPAIR BANKS
@@ -213,11 +304,17 @@ module mrw_trim_store
   // ---------------------------------------------------------------------
   // PER-BANK ARBITER
   // ---------------------------------------------------------------------
+  trim_cw_t   [NUM_CH-1:0]             dec_cw;
+  trim_data_t [NUM_CH-1:0]             dec_data;
+  logic       [NUM_CH-1:0]             dec_single;
+  logic       [NUM_CH-1:0]             dec_double;
   logic     [NUM_CH-1:0]             apb_target;
   logic     [NUM_CH-1:0]             bank_sweep;
   logic     [NUM_CH-1:0]             bank_repair;
   logic     [NUM_CH-1:0]             bank_bulk;
   logic     [NUM_CH-1:0]             bank_mirror;
+  logic     [NUM_CH-1:0]             bank_scrub;
+  logic     [NUM_CH-1:0]             bank_scrub_wb;
   logic     [NUM_CH-1:0]             bank_apb;
   logic     [NUM_CH-1:0]             ram_en;
   logic     [NUM_CH-1:0]             ram_we;
@@ -233,10 +330,12 @@ module mrw_trim_store
       bank_sweep[ch] = sweep_active_q;
       bank_repair[ch] = repair_take && repair_mask[ch];
       bank_bulk[ch] = bulk_step;
+      bank_scrub_wb[ch] = scrub_rd_q && dec_single[ch] && !bank_repair[ch];
       bank_mirror[ch] = drv_store_mir_valid[ch] && !bank_sweep[ch] && !bank_repair[ch]
-                        && !bank_bulk[ch] && !(apb_here && apb_mir_spent);
+                        && !bank_bulk[ch] && !scrub_rd_q && !(apb_here && apb_mir_spent);
+      bank_scrub[ch] = scrub_issue;
       bank_apb[ch] = apb_here && !bank_sweep[ch] && !bank_repair[ch] && !bank_bulk[ch]
-                     && !bank_mirror[ch];
+                     && !bank_mirror[ch] && !bank_scrub[ch] && !scrub_rd_q;
     end
   end
 
@@ -266,8 +365,8 @@ module mrw_trim_store
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
       ram_en[ch] = bank_sweep[ch] || bank_repair[ch] || bank_bulk[ch] || bank_mirror[ch]
-                   || bank_apb[ch];
-      ram_we[ch] = bank_sweep[ch] || bank_repair[ch] || bank_mirror[ch]
+                   || bank_scrub[ch] || bank_scrub_wb[ch] || bank_apb[ch];
+      ram_we[ch] = bank_sweep[ch] || bank_repair[ch] || bank_mirror[ch] || bank_scrub_wb[ch]
                    || (bank_apb[ch] && regs_store_we);
       ram_addr[ch] = bank_addr(regs_store_fsp, regs_store_slot);
       ram_wdata[ch] = apb_enc_cw;
@@ -279,9 +378,14 @@ module mrw_trim_store
         ram_wdata[ch] = reset_cw;
       end else if (bank_bulk[ch]) begin
         ram_addr[ch] = bank_addr(bulk_fsp_q, bulk_slot_q);
+      end else if (bank_scrub_wb[ch]) begin
+        ram_addr[ch]  = scrub_rd_addr_q;
+        ram_wdata[ch] = dec_cw[ch];
       end else if (bank_mirror[ch]) begin
         ram_addr[ch]  = bank_addr(drv_store_mir_fsp, drv_store_mir_slot[ch]);
         ram_wdata[ch] = drv_store_mir_cw[ch];
+      end else if (bank_scrub[ch]) begin
+        ram_addr[ch] = bank_addr(scrub_fsp_q, scrub_slot_q);
       end
     end
   end
@@ -289,10 +393,6 @@ module mrw_trim_store
   // ---------------------------------------------------------------------
   // BANKS
   // ---------------------------------------------------------------------
-  trim_cw_t   [NUM_CH-1:0] dec_cw;
-  trim_data_t [NUM_CH-1:0] dec_data;
-  logic       [NUM_CH-1:0] dec_single;
-  logic       [NUM_CH-1:0] dec_double;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_bank
     mrw_ram_sp #(
@@ -370,7 +470,7 @@ module mrw_trim_store
   logic       [NUM_CH-1:0] bank_read;
   logic                    apb_read;
   logic                    bulk_defined;
-  logic                    sbe_any;
+  logic [SBE_COUNT_W-1:0]  sbe_count;
   ue_report_t              ue_next;
   trim_data_t              apb_rdata;
   logic                    apb_ue;
@@ -382,7 +482,7 @@ module mrw_trim_store
     apb_rdata = '0;
     apb_ue    = 1'b0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      bank_read[ch] = bulk_rd_q || (apb_read && (apb_rd_ch_q == CH_W'(ch)));
+      bank_read[ch] = bulk_rd_q || scrub_rd_q || (apb_read && (apb_rd_ch_q == CH_W'(ch)));
       if (apb_read && (apb_rd_ch_q == CH_W'(ch))) begin
         apb_rdata = dec_data[ch];
         apb_ue    = dec_double[ch];
@@ -390,7 +490,12 @@ module mrw_trim_store
     end
   end
 
-  assign sbe_any = |(bank_read & dec_single);
+  always_comb begin
+    sbe_count = '0;
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      sbe_count += SBE_COUNT_W'(bank_read[ch] && dec_single[ch]);
+    end
+  end
 
   // Lowest channel first when several banks fail in one cycle
   always_comb begin
@@ -402,6 +507,9 @@ module mrw_trim_store
         if (bulk_rd_q) begin
           ue_next.fsp   = bulk_fsp_q;
           ue_next.index = bulk_rd_slot_q;
+        end else if (scrub_rd_q) begin
+          ue_next.fsp   = scrub_rd_fsp_q;
+          ue_next.index = scrub_rd_slot_q;
         end else begin
           ue_next.fsp   = apb_rd_fsp_q;
           ue_next.index = apb_rd_slot_q;
@@ -416,14 +524,14 @@ module mrw_trim_store
       store_drv_bulk_valid <= 1'b0;
       store_drv_bulk_done  <= 1'b0;
       store_regs_ack       <= 1'b0;
-      store_regs_sbe       <= 1'b0;
+      store_regs_sbe_count <= '0;
       store_safe_ue        <= '0;
       ue_banks_q           <= '0;
     end else begin
       store_drv_bulk_valid <= bulk_rd_q && bulk_defined;
       store_drv_bulk_done  <= bulk_rd_last_q;
       store_regs_ack       <= apb_rd_q;
-      store_regs_sbe       <= sbe_any;
+      store_regs_sbe_count <= sbe_count;
       store_safe_ue        <= ue_next;
       ue_banks_q           <= bank_read & dec_double;
     end

@@ -43,7 +43,10 @@
 #define MRW_IRQ_FREQ_ERR            (1U << 3)
 #define MRW_IRQ_PHYUPD_TIMEOUT      (1U << 4)
 #define MRW_IRQ_SBE                 (1U << 5)
-#define MRW_IRQ_ALL                 0x0000003FU
+#define MRW_IRQ_RSP_ERR             (1U << 6)
+#define MRW_IRQ_DELTA_SAT           (1U << 7)
+#define MRW_IRQ_OSC_REJECT          (1U << 8)
+#define MRW_IRQ_ALL                 0x000001FFU
 
 /* COMMAND, WO, reads 0 */
 #define MRW_COMMAND                 0x018U
@@ -81,7 +84,7 @@
 #define MRW_TRAIN_STATUS_FSP_SHIFT         12U
 #define MRW_TRAIN_STATUS_FSP_MASK          0x00007000U
 
-/* SBE_COUNT, saturating counters; any write clears all four */
+/* SBE_COUNT, saturating counters of corrected words; any write clears all four */
 #define MRW_SBE_COUNT               0x028U
 #define MRW_SBE_SHADOW_SHIFT        0U
 #define MRW_SBE_SHADOW_MASK         0x000000FFU
@@ -95,6 +98,11 @@
 /* PHYUPD_TIMEOUTS, saturating; any write clears it */
 #define MRW_PHYUPD_TIMEOUTS         0x02CU
 #define MRW_PHYUPD_TIMEOUTS_MASK    0x0000FFFFU
+
+/* SCRUB_CFG, RW; cycles between scrub steps, 0 stops the scrubbers */
+#define MRW_SCRUB_CFG               0x030U
+#define MRW_SCRUB_CFG_INTERVAL_MASK 0x0000FFFFU
+#define MRW_SCRUB_CFG_RESET         0x00000100U
 
 /* Per-set-point block, eight RW registers for set point f */
 #define MRW_FSP_BASE                0x040U
@@ -152,6 +160,39 @@
 #define MRW_FSP_UPD_CFG_RESET          0x00040100U
 #define MRW_FSP_TRACK_CFG_RESET        0x02001000U
 #define MRW_FSP_OSC_K_RESET            0x00100000U
+
+/* Second per-set-point block, four RW registers for set point f */
+#define MRW_FSP2_BASE                  0x140U
+#define MRW_FSP2_STRIDE                0x010U
+#define MRW_FSP2_REG(f, reg)           (MRW_FSP2_BASE + MRW_FSP2_STRIDE * (unsigned)(f) + (reg))
+
+/* PATTERN 0 PRBS7, 1 PRBS15, 2 aggressor-victim; 3 acts as 0 */
+#define MRW_FSP_SCAN_CFG               0x0U
+#define MRW_SCAN_CFG_POINTS_SHIFT      0U
+#define MRW_SCAN_CFG_POINTS_MASK       0x000000FFU
+#define MRW_SCAN_CFG_PATTERN_SHIFT     16U
+#define MRW_SCAN_CFG_PATTERN_MASK      0x00030000U
+#define MRW_PATTERN_PRBS7              0U
+#define MRW_PATTERN_PRBS15             1U
+#define MRW_PATTERN_AGGRESSOR          2U
+
+/* Coarse Vref grid of a 2D step: START + j * STEP for j = 0 to POINTS - 1 */
+#define MRW_FSP_RD_VREF_CFG            0x4U
+#define MRW_FSP_WR_VREF_CFG            0x8U
+#define MRW_VREF_CFG_START_SHIFT       0U
+#define MRW_VREF_CFG_START_MASK        0x0000007FU
+#define MRW_VREF_CFG_STEP_SHIFT        8U
+#define MRW_VREF_CFG_STEP_MASK         0x00007F00U
+#define MRW_VREF_CFG_POINTS_SHIFT      16U
+#define MRW_VREF_CFG_POINTS_MASK       0x000F0000U
+
+#define MRW_FSP_OSC_CFG                0xCU
+#define MRW_OSC_CFG_WINDOW_MASK        0x00007FFFU
+
+#define MRW_FSP_SCAN_CFG_RESET         0x00000020U
+#define MRW_FSP_RD_VREF_CFG_RESET      0x00060820U
+#define MRW_FSP_WR_VREF_CFG_RESET      0x00060810U
+#define MRW_FSP_OSC_CFG_RESET          0x00000100U
 
 /* Table and window entries carry 16 data bits in [15:0] */
 #define MRW_ENTRY_DATA_MASK            0x0000FFFFU

@@ -16,7 +16,16 @@ module mrw_cmd_chk
     input logic [       7:0] cmd_req_mr_addr,
     input logic [       7:0] cmd_req_mr_opcode,
     input logic              cmd_req_last,
-    input logic [BEAT_W-1:0] cmd_req_data
+    input logic [BEAT_W-1:0] cmd_req_data,
+
+    // RESPONSES AND STOPS
+    input logic               cmd_rsp_valid,
+    input logic        [ 1:0] cmd_rsp_ch,
+    input logic               cmd_rsp_last,
+    input logic               safe_fault,
+    input logic               eng_dfi_job_done,
+    input job_status_e        eng_dfi_job_status,
+    input logic        [23:0] step_limit
 );
 
   logic [BEAT_W+22:0] payload;
@@ -58,6 +67,139 @@ module mrw_cmd_chk
       cmd_req_valid && cmd_req_op != 4'(CMD_FIFO_WR) |-> cmd_req_last)
   else $error("command op %0d offered without cmd_req_last", cmd_req_op);
 
+  // FIFO_WR BURSTS
+  logic       fifo_open_q;
+  logic [1:0] fifo_ch_q;
+  logic       take;
+
+  assign take = cmd_req_valid && cmd_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      fifo_open_q <= 1'b0;
+      fifo_ch_q   <= '0;
+    end else if (take && cmd_req_op == 4'(CMD_FIFO_WR)) begin
+      fifo_open_q <= !cmd_req_last;
+      fifo_ch_q   <= cmd_req_ch;
+    end else if (take) begin
+      fifo_open_q <= 1'b0;
+    end
+  end
+
+  a_fifo_wr_finished :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      take && fifo_open_q |->
+      cmd_req_op == 4'(CMD_FIFO_WR) && cmd_req_ch == fifo_ch_q && cmd_req_last)
+  else
+    $error(
+        "beat after an open FIFO_WR of channel %0d is op %0d channel %0d last %0b",
+        fifo_ch_q,
+        cmd_req_op,
+        cmd_req_ch,
+        cmd_req_last
+    );
+
+  // STALE RESPONSES
+  // Model of the owed and stale counts from the port alone, by the rules of
+  // the specification: a stop turns every owed response stale, a command
+  // taken during an abort or left on offer by a step-limit stop is stale at
+  // once, a response is judged by its first beat, and the stale counts are
+  // forgotten STEP_LIMIT cycles after a response last turned stale.
+  int                owed_q          [NUM_CH];
+  int                stale_q         [NUM_CH];
+  bit                in_rsp_q        [NUM_CH];
+  bit                rsp_live_q      [NUM_CH];
+  bit                abort_q;
+  bit                left_on_offer_q;
+  bit                offer_seen_q;
+  int                drain_left_q;
+  logic [NUM_CH-1:0] stale_now;
+
+  function automatic bit has_response(input logic [3:0] op);
+    return op inside {4'(CMD_MRR), 4'(CMD_FIFO_RD), 4'(CMD_RDQ_CAL), 4'(CMD_CBT_PAT),
+                      4'(CMD_WL_PULSE), 4'(CMD_GATE_PROBE)};
+  endfunction
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      stale_now[ch] = stale_q[ch] != 0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    bit stop;
+    bit added;
+    if (!rst_n_sync) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        owed_q[ch]     <= 0;
+        stale_q[ch]    <= 0;
+        in_rsp_q[ch]   <= 0;
+        rsp_live_q[ch] <= 0;
+      end
+      abort_q         <= 0;
+      left_on_offer_q <= 0;
+      offer_seen_q    <= 0;
+      drain_left_q    <= 0;
+    end else begin
+      int owed [NUM_CH];
+      int stale[NUM_CH];
+      owed  = owed_q;
+      stale = stale_q;
+      stop  = (safe_fault && !abort_q) || (eng_dfi_job_done && eng_dfi_job_status == JOB_TIMEOUT);
+      added = 0;
+      if (drain_left_q == 1 && stale_now != '0) begin
+        foreach (stale[ch]) stale[ch] = 0;
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (stop || safe_fault) begin
+          if (owed[ch] != 0) added = 1;
+          stale[ch] += owed[ch];
+          owed[ch] = 0;
+          if (in_rsp_q[ch]) rsp_live_q[ch] <= 0;
+        end
+        if (cmd_rsp_valid && int'(cmd_rsp_ch) == ch) begin
+          bit live;
+          live = (stop || safe_fault) ? 0 : rsp_live_q[ch];
+          if (!in_rsp_q[ch]) live = (stale[ch] == 0) && (owed[ch] != 0);
+          rsp_live_q[ch] <= live;
+          in_rsp_q[ch]   <= !cmd_rsp_last;
+          if (cmd_rsp_last) begin
+            if (live) owed[ch]--;
+            else if (stale[ch] != 0) stale[ch]--;
+          end
+        end
+        if (take && int'(cmd_req_ch) == ch && has_response(cmd_req_op)) begin
+          if (stop || safe_fault || left_on_offer_q) begin
+            stale[ch]++;
+            added = 1;
+          end else begin
+            owed[ch]++;
+          end
+        end
+      end
+      owed_q  <= owed;
+      stale_q <= stale;
+      abort_q <= safe_fault;
+      if (take) left_on_offer_q <= 0;
+      if (stop && cmd_req_valid && !take) left_on_offer_q <= 1;
+      offer_seen_q <= cmd_req_valid && !cmd_req_ready;
+      if (added) drain_left_q <= (step_limit == 0) ? 1 : int'(step_limit);
+      else if (stale_now != '0 && drain_left_q != 0) drain_left_q <= drain_left_q - 1;
+    end
+  end
+
+  // An offer already on the port when its channel's responses turn stale
+  // stays there, so only a command offered afresh is checked.
+  a_no_take_while_stale :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      take && !offer_seen_q && 32'(cmd_req_ch) < NUM_CH |-> !stale_now[cmd_req_ch])
+  else
+    $error(
+        "command of channel %0d taken while it has %0d stale responses",
+        cmd_req_ch,
+        stale_q[cmd_req_ch]
+    );
+
   a_data_zero :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       cmd_req_valid && cmd_req_op != 4'(CMD_FIFO_WR) |-> cmd_req_data == '0)
@@ -69,14 +211,21 @@ bind mrw_top mrw_cmd_chk #(
     .NUM_CH      (NUM_CH),
     .LANES_PER_CH(LANES_PER_CH)
 ) u_cmd_chk (
-    .clk              (clk),
-    .rst_n_sync       (rst_n_sync),
-    .cmd_req_valid    (cmd_req_valid),
-    .cmd_req_ready    (cmd_req_ready),
-    .cmd_req_ch       (cmd_req_ch),
-    .cmd_req_op       (cmd_req_op),
-    .cmd_req_mr_addr  (cmd_req_mr_addr),
-    .cmd_req_mr_opcode(cmd_req_mr_opcode),
-    .cmd_req_last     (cmd_req_last),
-    .cmd_req_data     (cmd_req_data)
+    .clk               (clk),
+    .rst_n_sync        (rst_n_sync),
+    .cmd_req_valid     (cmd_req_valid),
+    .cmd_req_ready     (cmd_req_ready),
+    .cmd_req_ch        (cmd_req_ch),
+    .cmd_req_op        (cmd_req_op),
+    .cmd_req_mr_addr   (cmd_req_mr_addr),
+    .cmd_req_mr_opcode (cmd_req_mr_opcode),
+    .cmd_req_last      (cmd_req_last),
+    .cmd_req_data      (cmd_req_data),
+    .cmd_rsp_valid     (cmd_rsp_valid),
+    .cmd_rsp_ch        (cmd_rsp_ch),
+    .cmd_rsp_last      (cmd_rsp_last),
+    .safe_fault        (safe_fault),
+    .eng_dfi_job_done  (eng_dfi_job_done),
+    .eng_dfi_job_status(eng_dfi_job_status),
+    .step_limit        (regs_eng_cfg.step_limit)
 );

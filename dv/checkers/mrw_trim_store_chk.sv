@@ -1,4 +1,4 @@
-// Bound assertions of the shadow store: arbitration, APB handshake, bulk order, init done, repair.
+// Bound assertions of the shadow store: arbitration, APB handshake, bulk order, init done, repair, scrub.
 // disable iff reads the reset that the design flops use asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module mrw_trim_store_chk
@@ -15,6 +15,8 @@ module mrw_trim_store_chk
     input logic [NUM_CH-1:0] bank_repair,
     input logic [NUM_CH-1:0] bank_bulk,
     input logic [NUM_CH-1:0] bank_mirror,
+    input logic [NUM_CH-1:0] bank_scrub,
+    input logic [NUM_CH-1:0] bank_scrub_wb,
     input logic [NUM_CH-1:0] bank_apb,
     input logic regs_store_req,
     input logic regs_store_we,
@@ -42,8 +44,10 @@ module mrw_trim_store_chk
   // Rest of a sweep, one bulk stream with a repair stall per slot and its
   // pipeline, the repairs of the stream's last two reads, the mirror budget and
   // the APB pipeline
+  // the mirror budget, one scrub step with the stream stall it can cause, and
+  // the APB pipeline
   localparam int unsigned ACK_BOUND = NUM_FSP * SLOTS_PER_FSP + 2 * SLOTS_PER_FSP + 2 + 2
-                                      + WORDS_PER_CH + 3;
+                                      + WORDS_PER_CH + 3 + 3;
 
   // Cycles from the decode of a failing read to its repair write: report, then
   // the safe state's register, then the write in the cycle the repair arrives
@@ -53,7 +57,8 @@ module mrw_trim_store_chk
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_bank
     a_one_client :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {bank_sweep[ch], bank_repair[ch], bank_bulk[ch], bank_mirror[ch], bank_apb[ch]}
+        {bank_sweep[ch], bank_repair[ch], bank_bulk[ch], bank_mirror[ch], bank_scrub[ch],
+         bank_scrub_wb[ch], bank_apb[ch]}
     ))
     else $error("bank %0d serves more than one client", ch);
   end
@@ -213,6 +218,64 @@ module mrw_trim_store_chk
       );
   end
 
+  // SCRUB READ AND WRITE-BACK ARE ONE PAIR
+  // In the cycle after a scrub read the bank does nothing but the write-back of
+  // that address, and writes back exactly the corrected codeword of a word with
+  // a single-bit error, worked out here from the code definition.
+  function automatic logic correctable(input trim_cw_t cw);
+    return (^cw) && 32'(syndrome(cw)) < TRIM_CW_W;
+  endfunction
+
+  function automatic trim_cw_t corrected(input trim_cw_t cw);
+    trim_cw_t fixed;
+    fixed = cw;
+    fixed[syndrome(cw)] = !cw[syndrome(cw)];
+    return fixed;
+  endfunction
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_scrub
+    logic              scrub_q;
+    logic [ADDR_W-1:0] scrub_addr_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub_q      <= 1'b0;
+        scrub_addr_q <= '0;
+      end else begin
+        scrub_q      <= bank_scrub[ch];
+        scrub_addr_q <= ram_addr[ch];
+      end
+    end
+
+    a_scrub_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_scrub[ch] |-> ram_en[ch] && !ram_we[ch])
+    else $error("ch %0d scrub step without a RAM read", ch);
+
+    a_scrub_atomic :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_q |-> !ram_en[ch] || (ram_we[ch] && ram_addr[ch] == scrub_addr_q))
+    else $error("ch %0d served another access between a scrub read and its write-back", ch);
+
+    a_scrub_no_repair :
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_q |-> !safe_store_repair.valid)
+    else $error("ch %0d repair arrived in a scrub write-back cycle", ch);
+
+    a_scrub_writeback :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_q && correctable(ram_rdata[ch]) |-> ram_en[ch] && ram_we[ch]
+        && ram_addr[ch] == scrub_addr_q && ram_wdata[ch] == corrected(ram_rdata[ch]))
+    else $error("ch %0d scrub did not write back the corrected word", ch);
+
+    a_scrub_clean_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scrub_q && !correctable(ram_rdata[ch]) |-> !ram_en[ch])
+    else $error("ch %0d scrub wrote a word without a single-bit error", ch);
+
+    c_scrub_writeback :
+    cover property (@(posedge clk) disable iff (!rst_n) scrub_q && correctable(ram_rdata[ch]));
+  end
+
   // INIT DONE NEVER FALLS
   a_init_done_stays :
   assert property (@(posedge clk) disable iff (!rst_n) store_init_done |=> store_init_done)
@@ -231,6 +294,8 @@ bind mrw_trim_store mrw_trim_store_chk #(
     .bank_repair         (bank_repair),
     .bank_bulk           (bank_bulk),
     .bank_mirror         (bank_mirror),
+    .bank_scrub          (bank_scrub),
+    .bank_scrub_wb       (bank_scrub_wb),
     .bank_apb            (bank_apb),
     .regs_store_req      (regs_store_req),
     .regs_store_we       (regs_store_we),

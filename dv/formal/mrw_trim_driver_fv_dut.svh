@@ -3,7 +3,8 @@ trim_data_t                                                   drv_eng_trim_rd_da
 logic                                                         drv_dfi_load_done;
 logic                                                         drv_dfi_mirror_idle;
 trim_data_t                                                   drv_regs_rd_data;
-logic                                                         drv_regs_sbe;
+logic       [       7:0]                                      drv_regs_sbe_count;
+logic                                                         drv_regs_delta_sat;
 ue_report_t                                                   drv_safe_active_ue;
 ue_report_t                                                   drv_safe_dflt_ue;
 logic                                                         drv_store_bulk_req;
@@ -44,7 +45,8 @@ mrw_trim_driver #(
     .regs_drv_rd_ch      (regs_drv_rd_ch),
     .regs_drv_rd_slot    (regs_drv_rd_slot),
     .drv_regs_rd_data    (drv_regs_rd_data),
-    .drv_regs_sbe        (drv_regs_sbe),
+    .drv_regs_sbe_count  (drv_regs_sbe_count),
+    .drv_regs_delta_sat  (drv_regs_delta_sat),
     .safe_drv_freeze     (safe_drv_freeze),
     .safe_drv_load_dflt  (safe_drv_load_dflt),
     .drv_safe_active_ue  (drv_safe_active_ue),

@@ -1,0 +1,341 @@
+// Owed-response counters, stale-response drain and command hold on the shared response path.
+module mrw_rsp_filter
+  import mrw_pkg::*;
+#(
+    parameter  int unsigned NUM_CH       = 2,
+    parameter  int unsigned LANES_PER_CH = 2,
+    localparam int unsigned BEAT_W       = 64 * LANES_PER_CH,
+    localparam int unsigned LIMIT_W      = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // STOP EVENTS
+    input  logic                      safe_eng_abort,
+    input  logic                      eng_filt_job_done,
+    input  job_status_e               eng_filt_job_status,
+    input  logic        [LIMIT_W-1:0] regs_filt_step_limit,
+    output logic                      filt_rec_stop,
+
+    // COMMAND PORT
+    input  logic               mux_filt_cmd_valid,
+    input  logic    [CH_W-1:0] mux_filt_cmd_ch,
+    input  cmd_op_e            mux_filt_cmd_op,
+    input  logic               cmd_req_ready,
+    output logic               filt_cmd_valid,
+    output logic               filt_rec_cmd_ready,
+    output logic               filt_rec_block,
+
+    // RESPONSE PORT
+    input  logic              cmd_rsp_valid,
+    input  logic [  CH_W-1:0] cmd_rsp_ch,
+    input  logic              cmd_rsp_last,
+    input  logic [BEAT_W-1:0] cmd_rsp_data,
+    output logic              filt_eng_rsp_valid,
+    output logic [  CH_W-1:0] filt_eng_rsp_ch,
+    output logic              filt_eng_rsp_last,
+    output logic [BEAT_W-1:0] filt_eng_rsp_data,
+
+    // REGISTER FILE
+    output logic            filt_regs_rsp_err,
+    output logic            filt_regs_drain_timeout,
+    output logic [CH_W-1:0] filt_regs_drain_ch
+);
+
+  localparam int unsigned OWED_W = 4;  // P is at most 7, so at most 8 owed per channel
+
+  typedef logic [OWED_W-1:0] owed_t;
+
+  // Judgement of a response, taken at its first beat
+  typedef enum logic [1:0] {
+    RSP_PASS  = 2'd0,  // owed to the engines, passed on
+    RSP_STALE = 2'd1,  // owed to a stopped job, consumed
+    RSP_DROP  = 2'd2   // owed nothing, dropped and reported
+  } rsp_kind_e;
+
+  function automatic logic has_response(input cmd_op_e op);
+    unique case (op)
+      CMD_MRR, CMD_FIFO_RD, CMD_RDQ_CAL, CMD_CBT_PAT, CMD_WL_PULSE, CMD_GATE_PROBE: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // STOP DETECTION
+  // ---------------------------------------------------------------------
+  // A stop pulse comes from a step limit (engine A's job end) or the first
+  // cycle of an abort. While the abort lasts every owed response is stale,
+  // which also covers a command the engines left on offer.
+  logic abort_q;
+  logic stop_pulse;
+  logic stop_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= safe_eng_abort;
+    end
+  end
+
+  assign stop_pulse = (safe_eng_abort && !abort_q) ||
+      (eng_filt_job_done && (eng_filt_job_status == JOB_TIMEOUT));
+  assign stop_level = stop_pulse || safe_eng_abort;
+
+  // ---------------------------------------------------------------------
+  // COMMAND HOLD
+  // ---------------------------------------------------------------------
+  // A command is held back only before it reaches the port. An offer that
+  // is already on the port when responses turn stale stays there, so the
+  // valid-ready rule holds.
+  logic [NUM_CH-1:0] stale_nz;
+  logic              offer_on_port_q;
+  logic              block;
+  logic              take;
+
+  logic              offer_stale;
+
+  always_comb begin
+    offer_stale = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (32'(mux_filt_cmd_ch) == ch) begin
+        offer_stale = stale_nz[ch];
+      end
+    end
+  end
+
+  assign block              = offer_stale && !offer_on_port_q;
+  assign filt_cmd_valid     = mux_filt_cmd_valid && !block;
+  assign filt_rec_cmd_ready = cmd_req_ready && !block;
+  assign filt_rec_block     = mux_filt_cmd_valid && block;
+  assign take               = filt_cmd_valid && cmd_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_on_port_q <= 1'b0;
+    end else begin
+      offer_on_port_q <= filt_cmd_valid && !cmd_req_ready;
+    end
+  end
+
+  // A command still offered when a step limit stops the job is no longer
+  // awaited by the engines, so its response is counted as stale.
+  logic after_stop_q;
+  logic after_stop_d;
+
+  always_comb begin
+    after_stop_d = after_stop_q;
+    if (take) begin
+      after_stop_d = 1'b0;
+    end
+    if (stop_pulse && mux_filt_cmd_valid && !take) begin
+      after_stop_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_stop_q <= 1'b0;
+    end else begin
+      after_stop_q <= after_stop_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // OWED AND STALE COUNTS
+  // ---------------------------------------------------------------------
+  owed_t     [NUM_CH-1:0] live_q;
+  owed_t     [NUM_CH-1:0] live_d;
+  owed_t     [NUM_CH-1:0] stale_q;
+  owed_t     [NUM_CH-1:0] stale_d;
+  logic      [NUM_CH-1:0] in_rsp_q;  // a response has begun and not ended
+  logic      [NUM_CH-1:0] in_rsp_d;
+  rsp_kind_e [NUM_CH-1:0] kind_q;
+  rsp_kind_e [NUM_CH-1:0] kind_d;
+  logic      [NUM_CH-1:0] stale_add;  // a response turned stale this cycle
+  logic                   beat_pass;
+  logic                   beat_drop;
+  logic                   drain_expire;
+
+  always_comb begin
+    live_d    = live_q;
+    stale_d   = stale_q;
+    in_rsp_d  = in_rsp_q;
+    kind_d    = kind_q;
+    stale_add = '0;
+    beat_pass = 1'b0;
+    beat_drop = (32'(cmd_rsp_ch) >= NUM_CH);  // no such channel
+
+    // drain given up: the rest of the stale responses are forgotten
+    if (drain_expire) begin
+      stale_d = '0;
+    end
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      // stop: every owed response of the channel turns stale, one in
+      // flight included
+      if (stop_level) begin
+        stale_d[ch]   = stale_d[ch] + live_q[ch];
+        stale_add[ch] = (live_q[ch] != '0);
+        live_d[ch]    = '0;
+        if (in_rsp_q[ch] && kind_q[ch] == RSP_PASS) begin
+          kind_d[ch] = RSP_STALE;
+        end
+      end
+
+      // response beat, judged at the first one
+      if (cmd_rsp_valid && 32'(cmd_rsp_ch) == ch) begin
+        if (!in_rsp_q[ch]) begin
+          if (stale_d[ch] != '0) begin
+            kind_d[ch] = RSP_STALE;
+          end else if (live_d[ch] != '0) begin
+            kind_d[ch] = RSP_PASS;
+          end else begin
+            kind_d[ch] = RSP_DROP;
+          end
+        end
+        in_rsp_d[ch] = !cmd_rsp_last;
+        beat_pass    = (kind_d[ch] == RSP_PASS);
+        beat_drop    = (kind_d[ch] == RSP_DROP);
+        if (cmd_rsp_last) begin
+          if (kind_d[ch] == RSP_PASS) begin
+            live_d[ch] = live_d[ch] - OWED_W'(1);
+          end else if (kind_d[ch] == RSP_STALE && stale_d[ch] != '0) begin
+            stale_d[ch] = stale_d[ch] - OWED_W'(1);
+          end
+        end
+      end
+
+      // command taken
+      if (take && 32'(mux_filt_cmd_ch) == ch && has_response(mux_filt_cmd_op)) begin
+        if (stop_level || after_stop_q) begin
+          stale_d[ch]   = stale_d[ch] + OWED_W'(1);
+          stale_add[ch] = 1'b1;
+        end else begin
+          live_d[ch] = live_d[ch] + OWED_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q   <= '0;
+      stale_q  <= '0;
+      in_rsp_q <= '0;
+      kind_q   <= {NUM_CH{RSP_PASS}};
+    end else begin
+      live_q   <= live_d;
+      stale_q  <= stale_d;
+      in_rsp_q <= in_rsp_d;
+      kind_q   <= kind_d;
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      stale_nz[ch] = (stale_q[ch] != '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // DRAIN TIMER
+  // ---------------------------------------------------------------------
+  // Reloaded whenever a response turns stale, so every stale response gets
+  // the full STEP_LIMIT. A zero limit counts as one cycle.
+  logic [LIMIT_W-1:0] drain_left_q;
+  logic [LIMIT_W-1:0] drain_left_d;
+  logic [LIMIT_W-1:0] limit;
+  logic               draining;
+  logic [   CH_W-1:0] drain_ch;
+
+  assign limit = (regs_filt_step_limit == '0) ? LIMIT_W'(1) : regs_filt_step_limit;
+  assign draining = |stale_nz;
+  assign drain_expire = draining && (drain_left_q == LIMIT_W'(1));
+
+  always_comb begin
+    drain_left_d = drain_left_q;
+    if (|stale_add) begin
+      drain_left_d = limit;
+    end else if (draining && drain_left_q != '0) begin
+      drain_left_d = drain_left_q - LIMIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_left_q <= '0;
+    end else begin
+      drain_left_q <= drain_left_d;
+    end
+  end
+
+  // lowest channel still draining
+  always_comb begin
+    drain_ch = '0;
+    for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
+      if (stale_nz[ch]) begin
+        drain_ch = CH_W'(ch);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // FILTERED BEATS AND REPORTS
+  // ---------------------------------------------------------------------
+  logic              rsp_valid_q;
+  logic [  CH_W-1:0] rsp_ch_q;
+  logic              rsp_last_q;
+  logic [BEAT_W-1:0] rsp_data_q;
+  logic              rsp_err_q;
+  logic              drain_timeout_q;
+  logic [  CH_W-1:0] drain_ch_q;
+  logic              rsp_we;
+
+  assign rsp_we = cmd_rsp_valid && beat_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q     <= 1'b0;
+      rsp_err_q       <= 1'b0;
+      drain_timeout_q <= 1'b0;
+    end else begin
+      rsp_valid_q     <= rsp_we;
+      rsp_err_q       <= cmd_rsp_valid && beat_drop;
+      drain_timeout_q <= drain_expire;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_ch_q   <= '0;
+      rsp_last_q <= 1'b0;
+      rsp_data_q <= '0;
+    end else if (rsp_we) begin
+      rsp_ch_q   <= cmd_rsp_ch;
+      rsp_last_q <= cmd_rsp_last;
+      rsp_data_q <= cmd_rsp_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_ch_q <= '0;
+    end else if (drain_expire) begin
+      drain_ch_q <= drain_ch;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------
+  assign filt_rec_stop           = stop_pulse;
+  assign filt_eng_rsp_valid      = rsp_valid_q;
+  assign filt_eng_rsp_ch         = rsp_ch_q;
+  assign filt_eng_rsp_last       = rsp_last_q;
+  assign filt_eng_rsp_data       = rsp_data_q;
+  assign filt_regs_rsp_err       = rsp_err_q;
+  assign filt_regs_drain_timeout = drain_timeout_q;
+  assign filt_regs_drain_ch      = drain_ch_q;
+
+endmodule
