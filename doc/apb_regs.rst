@@ -4,16 +4,33 @@ APB register file
 The register file is the APB4 completer of Morwong-PHY. It holds the control
 and status registers, the per-set-point configuration, the MR table and the
 default table, and it forwards active-window reads to the trim driver and
-shadow-window accesses to the trim store. It is split into two modules:
+shadow-window accesses to the trim store. It is split into three modules:
 
-* ``mrw_apb_regs`` decodes and sequences APB transfers and holds every
-  register;
+* ``mrw_apb_regs`` decodes and sequences APB transfers and holds the control
+  and status registers;
+* ``mrw_fsp_regs`` holds both per-set-point blocks and builds the engine
+  configuration of the active set point;
 * ``mrw_cfg_tables`` holds the two SECDED-protected tables with their
-  encoder, decoders and scrubbing.
+  encoder, decoders and scrubber.
 
 The ports of ``mrw_apb_regs`` are those of *Morwong-PHY units and internal
 interfaces*, section Around the engines, plus the APB4 ports named as at the
-top level. The register map itself is in *Morwong-PHY interface
+top level and the ports below. The two single-bit error pulses of that
+section are replaced by counts.
+
+============================= === ========== =====================================================
+Port                          Dir Width      Meaning
+============================= === ========== =====================================================
+``drv_regs_sbe_count``        in  8          active words corrected in one cycle
+``store_regs_sbe_count``      in  8          shadow words corrected in one cycle
+``drv_regs_delta_sat``        in  1          pulse, sets ``IRQ_STATUS.DELTA_SAT``
+``eng_regs_osc_reject``       in  1          pulse, sets ``IRQ_STATUS.OSC_REJECT``
+``filt_regs_rsp_err``         in  1          pulse, sets ``IRQ_STATUS.RSP_ERR``
+``filt_regs_drain_timeout``   in  1          pulse, sets ``TRAIN_STATUS.timeout``
+``filt_regs_drain_ch``        in  CH_W       channel of the drain time-out, with the pulse
+``regs_store_scrub_interval`` out 16         ``SCRUB_CFG.INTERVAL``
+============================= === ========== =====================================================
+ The register map itself is in *Morwong-PHY interface
 specification*, section Register map. This note describes how the unit
 meets it and the rules we chose where that section leaves a choice.
 
@@ -87,8 +104,8 @@ Address decode and PSLVERR
 --------------------------
 
 An address decodes to no region, and is refused with PSLVERR, when it is
-not word aligned, falls in a hole (0x030 to 0x03C, the set-point blocks
-beyond ``NUM_FSP``, the default-table rows beyond ``NUM_FSP``, kinds 11 to
+not word aligned, falls in a hole (0x034 to 0x03C, the set-point blocks
+of both kinds beyond ``NUM_FSP``, the default-table rows beyond ``NUM_FSP``, kinds 11 to
 15 of every row, everything else outside the tables and windows), or names a
 channel, set point, lane or slot that this build does not have. A slot is
 defined when its kind in the slot map is defined and its lane is below
@@ -104,6 +121,8 @@ register              write with ``apb_pstrb != 4'hF``, or write to ID, PARAM,
                       STATUS, FAULT_INFO or TRAIN_STATUS
 set-point block       write with a partial strobe, or TRAIN_CFG write with
                       ``PASSES[0] == 0`` (even or zero)
+second set-point      write with a partial strobe
+block
 MR table              write with a partial strobe, or read of an uncorrectable
                       word
 default table         write with a partial strobe or while ``CTRL.LOCK`` is 1,
@@ -145,13 +164,14 @@ Port                      Dir Width Meaning
 ``regs_tbl_rd``           in  1     APB read in A1
 ``regs_tbl_wr``           in  1     APB write in A1
 ``regs_tbl_wdata``        in  16    write data
+``regs_tbl_scrub_interval`` in 16   ``SCRUB_CFG.INTERVAL``
 ``tbl_regs_rd_data``      out 16    decoded read data
 ``tbl_regs_rd_ue``        out 1     read word uncorrectable
 ``tbl_regs_dflt_sbe_inc`` out 4     default words corrected in the last cycle
 ``tbl_regs_mrt_sbe_inc``  out 4     MR words corrected in the last cycle
 ========================= === ===== ====================================
 
-One encoder serves APB writes of both tables. There are 2 + 11 decoders:
+One encoder serves APB writes of both tables. There are 3 + 11 decoders:
 
 * the APB decoder reads the entry named by the decode register in A1;
 * the engine decoder reads ``mrt_cw_q[eng_regs_mrt_rd_idx]`` in the cycle
@@ -160,7 +180,20 @@ One encoder serves APB writes of both tables. There are 2 + 11 decoders:
 * eleven row decoders read the row of ``dfi_regs_active_fsp`` every cycle.
   Their data and uncorrectable flags are registered, so ``regs_drv_dflt``
   and ``regs_drv_dflt_ue`` follow the active set point and any table write
-  one cycle later. They reset to the kinds' reset values with clear flags.
+  one cycle later. They reset to the kinds' reset values with clear flags;
+* the scrub decoder reads the entry at the scrubber's position.
+
+Scrubber
+~~~~~~~~
+
+The scrubber walks MR entries 0 to 31 and then the default table, row by row
+and kind 0 to 10 in each row, and wraps. A step is due ``max(N, 3)`` cycles
+after the last one started, where N is ``SCRUB_CFG.INTERVAL`` and 0 stops the
+walk. A due step waits for a cycle without ``regs_tbl_rd``, ``regs_tbl_wr``
+and ``eng_regs_mrt_rd_valid``, so its report and write-back never meet those
+of an APB or engine access. The table words are flops, so the step decodes
+and writes back in one cycle and needs no lock. The minimum gap is the one
+of the shadow scrubber, so one register sets both with the same meaning.
 
 Single-bit errors
 ~~~~~~~~~~~~~~~~~
@@ -168,15 +201,16 @@ Single-bit errors
 Every decoder that finds a single-bit error writes the corrected codeword
 back at the end of that cycle. Without the write-back, the row decoders
 would count one error in every cycle. Per entry the priority is: APB write,
-then APB scrub or repair, then engine or row scrub. Two scrubs of one word
-in a cycle carry the same codeword.
+then APB correction or repair, then the scrubber's write, then engine or row
+correction. Two corrections of one word in a cycle carry the same codeword.
 
 SBE_COUNT counts corrected words, not decoder hits. In one cycle the default
 field adds the number of row decoders that corrected a word plus one for an
-APB read that corrected a word outside the active row. An APB read in the
-active row is already counted by its row decoder. The MR field adds one per
-MR decoder that corrected a word, but only one when both corrected the same
-entry. Both increments are registered in the tables before they reach the
+APB read or a scrub step that corrected a word outside the active row. A
+word in the active row is already counted by its row decoder. The MR field
+adds one per MR decoder that corrected a word, but only one when the engine
+and an APB read corrected the same entry. A scrub step never shares its cycle
+with either. Both increments are registered in the tables before they reach the
 counter, so a correction shows in SBE_COUNT and sets ``IRQ_STATUS.SBE`` one
 cycle after its write-back. Without the register, the row decoders, the count
 of their hits and the saturating add formed the longest path of ``make synth``,
@@ -194,8 +228,11 @@ combinational ``ue_report_t`` with ``ch`` zero:
 * ``regs_safe_mrt_ue`` for an engine read (``fsp`` zero, ``index`` the
   entry) or an APB read of the MR table, where the engine read wins if both
   occur in one cycle;
-* ``regs_safe_dflt_ue`` for an APB read of the default table (``fsp`` the
-  row, ``index`` the kind).
+* ``regs_safe_dflt_ue`` for an APB read or a scrub step of the default
+  table (``fsp`` the row, ``index`` the kind).
+
+A scrub step reports on the same outputs, at the lowest priority, which it
+never needs because it does not share a cycle with the other reads.
 
 The APB read answers with PSLVERR and the data bits as stored, since the
 decoder leaves an uncorrectable word unchanged. An uncorrectable word seen by
@@ -206,11 +243,13 @@ A default word found uncorrectable is rewritten with the code of its kind's
 reset value, also while ``CTRL.LOCK`` is 1:
 
 * at the end of A1 of the APB read that found it;
+* in the cycle of the scrub step that found it;
 * for the active row, in every cycle that ``safe_regs_fault`` is high and a
   row decoder flags it.
 
-The active row is not repaired before the fault is latched, because a
-default load must still see the error to enter the safe state. MR table
+Otherwise the active row is not repaired before the fault is latched,
+because a default load must still see the error to enter the safe state. A
+scrub step reports the error itself, so its repair may come first. MR table
 words are not repaired, and software must rewrite them.
 
 Registers
@@ -229,9 +268,10 @@ STATUS          read straight from ``store_init_done``, ``safe_regs_fault``,
                 ``dfi_regs_active_fsp`` and ``dfi_regs_complete`` in A1.
 IRQ_STATUS      set by ``safe_regs_fault_set`` (FAULT), ``dfi_regs_job_end``
                 (TRAIN_DONE, and TRAIN_ERR when ``dfi_regs_job_status`` is not
-                JOB_OK), ``dfi_regs_freq_err``, ``dfi_regs_phyupd_timeout`` and
-                any corrected error (SBE). The next value is ``(q & ~w1c) |
-                set``.
+                JOB_OK), ``dfi_regs_freq_err``, ``dfi_regs_phyupd_timeout``,
+                any corrected error (SBE), ``filt_regs_rsp_err`` (RSP_ERR),
+                ``drv_regs_delta_sat`` (DELTA_SAT) and ``eng_regs_osc_reject``
+                (OSC_REJECT). The next value is ``(q & ~w1c) | set``.
 COMMAND         a write with bit 0 high pulses ``regs_safe_clear`` in D.
 FAULT_INFO      read straight from ``safe_regs_fault_info``, which the safe
                 state holds.
@@ -240,10 +280,16 @@ SP_VALID        the next value is ``((q & ~w1c) | dfi_regs_valid_set) &
 TRAIN_STATUS    loaded on ``dfi_regs_job_end`` with ``dfi_regs_step_err``, the
                 timeout flag (status JOB_TIMEOUT), ``dfi_regs_timeout_ch`` (zero
                 without a timeout) and ``dfi_regs_active_fsp``.
-SBE_COUNT       four 8-bit saturating fields. Shadow counts ``store_regs_sbe``,
-                active counts ``drv_regs_sbe``, default and MR count as
-                described under Tables.
+                ``filt_regs_drain_timeout`` sets the timeout flag and writes
+                ``filt_regs_drain_ch`` to the channel field, over a job end in
+                the same cycle.
+SBE_COUNT       four 8-bit saturating fields, each adding its count in one
+                step. Shadow adds ``store_regs_sbe_count``, active adds
+                ``drv_regs_sbe_count``, default and MR add as described under
+                Tables.
 PHYUPD_TIMEOUTS 16-bit saturating count of ``dfi_regs_phyupd_timeout``.
+SCRUB_CFG       16-bit INTERVAL, reset 0x0100, driven to the store and the
+                tables.
 =============== ================================================================
 
 ``regs_irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, decoded from flops
@@ -254,11 +300,17 @@ that counts in the same cycle takes its incremented value and keeps it.
 This is our reading of the rule that a hardware update wins for the bits it
 changes.
 
-``regs_eng_cfg`` is registered every cycle from the block of
-``dfi_regs_active_fsp`` and from CTRL, so a configuration write reaches the
-engines two cycles after A1 and a set-point change one cycle after
-``dfi_regs_active_fsp`` moves. RATE is not part of it. After reset it holds
+``regs_eng_cfg`` is registered every cycle in ``mrw_fsp_regs`` from both
+blocks of ``dfi_regs_active_fsp`` and from CTRL, so a configuration write
+reaches the engines two cycles after A1 and a set-point change one cycle
+after ``dfi_regs_active_fsp`` moves. RATE is not part of it, and a PATTERN of
+3 reaches the engines as PRBS7 while it reads back as 3. After reset it holds
 the reset configuration with both tracking enables clear.
+
+``mrw_fsp_regs`` takes the write in A1 from the register file
+(``regs_fsp_wr``, ``regs_fsp_second`` for the block at 0x140,
+``regs_fsp_sel`` and ``regs_fsp_word``) and returns the read value of the
+same address combinationally on ``fsp_regs_rd_data``.
 
 Checker
 -------

@@ -18,8 +18,16 @@ Ports
 -----
 
 The port list is the one in *Morwong-PHY units and internal interfaces*,
-sections "Engine boundary" and "Around the engines". The parameters are
-``NUM_CH``, ``LANES_PER_CH``, ``TAPS_PER_UI`` and ``NUM_FSP`` (unused here).
+sections "Engine boundary" and "Around the engines", with the register-file
+ports below in place of ``drv_regs_sbe``. The parameters are ``NUM_CH``,
+``LANES_PER_CH``, ``TAPS_PER_UI`` and ``NUM_FSP`` (unused here).
+
+====================== === ===== ===============================================
+Port                   Dir Width Meaning
+====================== === ===== ===============================================
+``drv_regs_sbe_count`` out 8     words corrected in one cycle, saturated at 255
+``drv_regs_delta_sat`` out 1     pulse, a delta saturated one of its words
+====================== === ===== ===============================================
 
 Word update
 -----------
@@ -92,7 +100,8 @@ Delta
 
 A step on ``eng_drv_delta`` is taken when ``valid``,
 ``dfi_drv_win_open[ch]`` and not ``safe_drv_freeze``, for a channel below
-``NUM_CH`` and a lane below ``L``. With ``gate = 0`` the step is added to the
+``NUM_CH`` and a lane below ``L``, and when none of the words it would write
+is bad (see Uncorrectable words). With ``gate = 0`` the step is added to the
 eight WR_DQ words and the WR_OFS word of the lane, and with ``gate = 1`` to
 the GATE word and the GATE_OFS word. Only one lane moves per cycle, so one
 shared datapath of eight delay adders and one offset adder, each with its
@@ -108,25 +117,44 @@ value:
 
 A word whose tap field is already ``T`` or more (only software can write one)
 gets one carry and is not normalised further. Offset words are signed 16-bit
-values and saturate at ``0x7FFF`` and ``0x8000``.
+values and saturate at ``0x7FFF`` and ``0x8000``. The two saturating cases of
+the delay add and the two of the offset add raise ``drv_regs_delta_sat`` in
+the next cycle, for a delta that was taken. Only the words the delta writes
+count, so for a gate delta the seven unused delay adders are ignored.
 
 Correction
 ~~~~~~~~~~
 
 A word whose decoder sees a single-bit error is rewritten in the same cycle
 with the corrected codeword, unless another source writes it. The decoded data
-does not change, so the trim bus does not change either. ``drv_regs_sbe``
-pulses in the next cycle when at least one word had a single-bit error, one
-pulse however many words it was.
+does not change, so the trim bus does not change either. A poisoned word is
+not corrected.
+
+``drv_regs_sbe_count`` counts the words with a single-bit error, poisoned
+words excepted. The count is split over two register stages, a count per
+channel and then the total, so a correction seen in cycle ``t`` appears on the
+port in cycle ``t + 2``. The total is clamped at 255, which changes nothing in
+the saturating 8-bit field it feeds.
 
 Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~
 
+A word whose decoder finds it uncorrectable sets its poison flag
+(``poison_q[ch][word]``), and only a default or bulk load of the word clears
+it. A word is bad while it is uncorrectable or poisoned. A bad word is not
+taken by a training write, not corrected, and its trim-bus output holds.
+A delta is dropped for the whole lane when any word it would write is bad,
+so the lane does not end up with some delays moved and others not.
+
+The flag is needed because a further upset of an uncorrectable word can make
+it decode as a single-bit error. Without the flag the correction would then
+write the wrong data and the trim bus would take it.
+
 ``drv_safe_active_ue`` is registered and valid in every cycle after one in
-which a word is uncorrectable, with the active set point, and the lowest
-channel and slot that fail. The trim bus output of an uncorrectable word
-holds its last value until the word is rewritten, which the safe-state
-default load does.
+which a word is bad, with the active set point, and the lowest channel and
+slot that fail. The mirror walker sends a poisoned word's codeword as it is
+stored, so the shadow copy sees the error too and does not take miscorrected
+data.
 
 Trim bus
 --------
@@ -181,3 +209,10 @@ The bound checker asserts that a channel's trim bus changes only two cycles
 after a cycle with a training write, a bulk word, a default load or a delta
 in an open window on that channel, or a safe-state default load, and that a
 word corrected without any other write keeps its decoded value.
+
+For poisoned words the checker keeps its own taint flag per word, from its
+own decode of the stored codeword and from the load requests at the ports.
+It asserts that a trim-bus output never changes in the cycle after its word
+was tainted, and that the driver's write enable of a tainted word stays low
+except for a load. It checks the enable rather than the stored codeword,
+because a testbench flip may change a poisoned word.

@@ -7,15 +7,16 @@ SECDED codeword each), so the channels are served in parallel. The word of set
 point ``f`` and slot ``s`` sits at address ``f * 32 * L + s``. The bank wrapper
 decides whether the array is made of flops or of SRAM macros.
 
-Five clients share a bank: the init sweep, repairs of uncorrectable words,
-the bulk load, mirror writes from the trim driver and APB accesses through the
-shadow window. A fixed-priority arbiter in front of each bank serves one of
-them per cycle, in this order:
+Six clients share a bank: the init sweep, repairs of uncorrectable words,
+the bulk load, mirror writes from the trim driver, the scrubber and APB
+accesses through the shadow window. A fixed-priority arbiter in front of each
+bank serves one of them per cycle, in this order:
 
 #. init sweep
 #. repair
 #. bulk load
 #. mirror write
+#. scrubber
 #. APB access
 
 The repair ranks directly below the sweep so that it is taken in the cycle
@@ -25,26 +26,30 @@ could wait without bound. Placing it above the bulk load costs a stalled
 stream cycle per repair, and the stream then needs no queue in front of the
 repair (see Repair).
 
-A background scrubber will sit between the mirror writes and APB. It is not
-built yet. Its read and its write-back must be granted to it as one locked
-pair, because a repair granted between the two would be overwritten by the
-write-back of the old word. The repair will then need a one-entry holding
-register for the cycles of the pair.
+The scrubber's read and its write-back are granted as one locked pair,
+because a write granted between the two would be overwritten by the
+write-back of the old word. The scrubber starts a step only when no repair
+can arrive in the write-back cycle, so the repair still needs no holding
+register (see Scrubber).
 
 Ports
 -----
 
 The port list is the one in *Morwong-PHY units and internal interfaces*,
-section "Around the engines", plus the repair input below. The parameters are
+section "Around the engines", plus the ports below, with
+``store_regs_sbe_count`` in place of ``store_regs_sbe``. The parameters are
 ``NUM_CH``, ``LANES_PER_CH``, ``TAPS_PER_UI`` (unused here) and ``NUM_FSP``.
 
-===================== === =========== ==================================================
-Port                  Dir Type        Meaning
-===================== === =========== ==================================================
-``safe_store_repair`` in  ue_report_t one-cycle ``valid`` per word to rewrite, with
-                                      ``fsp``, ``ch`` and ``index`` (the slot), from
-                                      ``mrw_safe_state``
-===================== === =========== ==================================================
+============================= === =========== ==================================================
+Port                          Dir Type        Meaning
+============================= === =========== ==================================================
+``safe_store_repair``         in  ue_report_t one-cycle ``valid`` per word to rewrite, with
+                                              ``fsp``, ``ch`` and ``index`` (the slot), from
+                                              ``mrw_safe_state``
+``regs_store_scrub_interval`` in  [15:0]      ``SCRUB_CFG.INTERVAL``, 0 stops the scrubber
+``store_regs_sbe_count``      out [7:0]       banks whose read had a corrected single-bit
+                                              error, registered
+============================= === =========== ==================================================
 
 Init sweep
 ----------
@@ -131,14 +136,16 @@ a held request is served once. A read with a single-bit error also raises
 An access to a channel beyond ``NUM_CH`` is acked with no bank access (the
 register file refuses such addresses first).
 
-Mirror writes outrank APB, but new dirty words must not hold an APB access off
-for ever. While an APB access waits, the store counts the mirror writes taken
+Mirror writes and the scrubber outrank APB, but neither may hold an APB
+access off for ever. The scrubber gets at most one step while an access
+waits, and then skips steps until the access is served. While an APB access waits, the store counts the mirror writes taken
 by its bank. Once that count reaches the number of defined words of a channel
 (``21 * L + 4``), which is the most mirror writes that can be pending when
 the access arrives, the access goes ahead of further mirror writes. An access
 therefore waits at most for the rest of the sweep, one bulk stream with up to
-``32 * L`` repair stalls, the repairs of the stream's last two reads and
-``21 * L + 4`` mirror writes.
+``32 * L`` repair stalls, the repairs of the stream's last two reads,
+``21 * L + 4`` mirror writes and one scrub step with the stream stall it can
+cause.
 
 Repair
 ------
@@ -178,23 +185,63 @@ replaced by the reset code. We accept this because the report has already
 cleared the valid bit of the set point that owns the word, so the word is not
 loaded again before a retrain mirrors every defined word of that set point.
 
+Scrubber
+--------
+
+The scrubber walks every address of the banks, undefined slots included,
+with a set point and a slot counter like the sweep. All banks are scrubbed at
+the same address in the same cycle, as the bulk stream reads them, so one
+step checks ``NUM_CH`` words and a full walk takes ``NUM_FSP * 32 * L``
+steps.
+
+A step is due when ``regs_store_scrub_interval`` (N) is not zero and
+``max(N, 3)`` cycles have passed since the last step started. A due step
+starts in cycle ``g`` when:
+
+* the sweep has ended and no bulk stream is active;
+* no repair is taken in ``g`` and no report is on ``store_safe_ue`` in ``g``;
+* no bank has a mirror write offered;
+* the previous step is not in its write-back cycle;
+* it has not already had its one step ahead of a waiting APB access.
+
+================= ===============================================================
+Cycle             Action
+================= ===============================================================
+``g``             every bank reads the scrub address, the walk advances
+``g + 1``         read data decoded; every bank with a single-bit error writes the
+                  corrected codeword back to the same address; no other client is
+                  served in any bank
+``g + 2``         ``store_regs_sbe_count`` and ``store_safe_ue`` as for any read
+================= ===============================================================
+
+A repair follows its report by exactly one cycle, so a step that starts in a
+cycle without a report cannot meet a repair in its write-back cycle. The
+write-back is skipped for a bank that is repaired in that cycle anyway, and
+the checker flags it, because it means the safe state's timing has changed.
+An uncorrectable word is reported and repaired like any failing read. Bulk
+streams and mirror writes wait one cycle for a write-back cycle, and a
+stream that is asked for in cycle ``g`` starts a cycle later.
+
+The minimum gap of three cycles leaves a free cycle after every write-back,
+so with N of 1 or 2 the scrubber cannot take every cycle from APB.
+
 Error reports
 -------------
 
 All reports come from registers, one cycle after the decode.
 
-===================== ===============================================================
-Output                Meaning
-===================== ===============================================================
-``store_regs_sbe``    one-cycle pulse, at least one bank read this cycle had a
-                      corrected single-bit error
-``store_safe_ue``     ``valid`` for one cycle per failing read, with ``fsp``, ``ch``
-                      and ``index`` (the slot); when several banks fail in one
-                      cycle, the lowest channel is reported
-===================== ===============================================================
+======================== ===============================================================
+Output                   Meaning
+======================== ===============================================================
+``store_regs_sbe_count`` the number of banks whose read decoded in the cycle before
+                         had a corrected single-bit error, 0 to ``NUM_CH``
+``store_safe_ue``        ``valid`` for one cycle per failing read, with ``fsp``, ``ch``
+                         and ``index`` (the slot); when several banks fail in one
+                         cycle, the lowest channel is reported
+======================== ===============================================================
 
-Several single-bit errors in one cycle (one per bank in a stream) give one
-pulse, because the port is a single bit.
+A word read by a bulk stream is counted every time it is read, because the
+stream does not write it back. The scrubber writes it back when it passes.
 
 Checks
 ------
@@ -203,6 +250,13 @@ The bound checker asserts that a bank serves at most one client a cycle, that
 an APB request and its fields are held until the ack, that every request is
 acked within the bound above, that bulk slots are strictly increasing and
 defined within a stream, and that ``store_init_done`` never falls.
+
+For the scrubber it asserts that a step reads every bank, that in the next
+cycle a bank does nothing but write the scrubbed address, that the data
+written back is the corrected codeword of a word with a single-bit error and
+that a word without one is not written, and that no repair arrives in a
+write-back cycle. The checker corrects the read data itself from the code
+definition.
 
 For repairs it asserts that no repair arrives during the sweep, that every
 repair wins its bank in the cycle it arrives, and that every uncorrectable
