@@ -85,6 +85,9 @@ active word (trim bus and active window), every shadow word, ``SP_VALID``,
 ===================== ============================================================
 Test                  What it shows
 ===================== ============================================================
+dram_geometry         The device model's no-jitter windows against the C
+                      routine's for 20 channel seeds, every unit and every Vref
+                      code.
 train_gate            Read gate through the job scoreboard, with the trained gate
                       words against the true window centres.
 train_ca, _wl,        One step alone: CA, write leveling, read deskew, read 2D,

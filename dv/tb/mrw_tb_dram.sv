@@ -257,12 +257,40 @@ module mrw_tb_dram
     return (h > 0) ? h : 0;
   endfunction
 
-  function automatic int draw_jitter(int ch);
-    return $urandom_range(2 * jitter[ch]) - jitter[ch];
+  // No-jitter window of one unit of a step (0 CA, 3 read DQ, 5 write DQ) at a Vref code;
+  // 0 when it has none
+  function automatic bit unit_window(int step, int ch, int unit, int vref, output int lo,
+                                     output int hi);
+    int centre;
+    int h;
+    case (step)
+      0: begin
+        centre = ca_c[ch];
+        h = half_width(ca_h0[ch], ca_vopt[ch], ca_slope[ch], vref);
+      end
+      3: begin
+        centre = rd_c[ch][unit];
+        h = half_width(rd_h0[ch][unit], rd_vopt[ch][unit/8], rd_slope[ch][unit/8], vref);
+      end
+      default: begin
+        centre = wr_c[ch][unit] + wr_drift();
+        h = half_width(wr_h0[ch][unit], wr_vopt[ch], wr_slope[ch], vref);
+      end
+    endcase
+    lo = centre - h;
+    hi = centre + h;
+    return h > 0;
   endfunction
 
-  function automatic bit in_window(int position, int centre, int h);
-    return h > 0 && position >= centre - h && position <= centre + h;
+  function automatic bit unit_passes(int step, int ch, int unit, int vref, int position);
+    int lo;
+    int hi;
+    if (!unit_window(step, ch, unit, vref, lo, hi)) return 0;
+    return position >= lo && position <= hi;
+  endfunction
+
+  function automatic int draw_jitter(int ch);
+    return $urandom_range(2 * jitter[ch]) - jitter[ch];
   endfunction
 
   // Drift in taps at the current cycle
@@ -421,11 +449,9 @@ module mrw_tb_dram
     if (beat == 0) return;
     for (int unit = 0; unit < UNITS; unit++) begin
       int position;
-      int h;
       position = word_linear(trim_wr_dq[(c*UNITS+unit)*16+:16], "write DQ trim") +
           fifo_jitter[c][unit];
-      h = half_width(wr_h0[c][unit], wr_vopt[c], wr_slope[c], wr_vref[c]);
-      if (!in_window(position, wr_c[c][unit] + wr_drift(), h)) begin
+      if (!unit_passes(5, c, unit, wr_vref[c], position)) begin
         burst = fifo_data[c];
         corrupt_dq(burst, unit);
         fifo_data[c] = burst;
@@ -464,12 +490,10 @@ module mrw_tb_dram
         end
 
         CMD_CBT_PAT: begin
-          int h;
           int position;
           if (!cbt_mode[c]) fail($sformatf("ch %0d CBT_PAT outside command-bus training", c));
-          h = half_width(ca_h0[c], ca_vopt[c], ca_slope[c], ca_vref[c]);
           position = word_linear(trim_ca_dly[c*16+:16], "CA trim") + draw_jitter(c);
-          if (in_window(position, ca_c[c], h)) begin
+          if (unit_passes(0, c, 0, ca_vref[c], position)) begin
             pass[0] = 1'b1;
             rsp.data[0][7:0] = opcode;
           end else begin
@@ -499,14 +523,11 @@ module mrw_tb_dram
           end
           for (int unit = 0; unit < UNITS; unit++) begin
             int lane;
-            int h;
             int position;
             lane = unit / 8;
-            h = half_width(rd_h0[c][unit], rd_vopt[c][lane], rd_slope[c][lane],
-                           int'(trim_rd_vref[(c*L+lane)*7+:7]));
             position = word_linear(trim_rd_dq[(c*UNITS+unit)*16+:16], "read DQ trim") +
                 draw_jitter(c);
-            if (in_window(position, rd_c[c][unit], h)) begin
+            if (unit_passes(3, c, unit, int'(trim_rd_vref[(c*L+lane)*7+:7]), position)) begin
               pass[unit] = 1'b1;
             end else begin
               burst = rsp.data;

@@ -760,6 +760,46 @@
     end
   endtask
 
+  // The device model's windows against the C routine's, for many channel seeds and every
+  // Vref code, so the two readings of the geometry agree before any training uses them
+  task automatic test_dram_geometry();
+    int checked;
+    checked = 0;
+    for (int round = 0; round < 20; round++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) dram.set_channel_seed(ch, seed * 1000 + round * 16 + ch);
+      geometry_to_model();
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        foreach (tr_geometry_steps[s]) begin
+          int step;
+          int units;
+          step  = tr_geometry_steps[s];
+          units = (step == 0) ? 1 : 8 * L;
+          for (int unit = 0; unit < units; unit++) begin
+            for (int vref = 0; vref < 128; vref++) begin
+              int sv_lo;
+              int sv_hi;
+              int c_lo;
+              int c_hi;
+              bit sv_open;
+              int c_open;
+              sv_open = dram.unit_window(step, ch, unit, vref, sv_lo, sv_hi);
+              c_open  = mrw_model_true_window(ch, step, unit, vref, c_lo, c_hi);
+              if (sv_open != (c_open != 0) || (sv_open && (sv_lo != c_lo || sv_hi != c_hi)))
+                fail($sformatf(
+                     "seed %0d step %0d unit %0d vref %0d: device window %0d [%0d, %0d], C routine %0d [%0d, %0d]",
+                     dram.channel_seed[ch], step, unit, vref, sv_open, sv_lo, sv_hi, c_open, c_lo,
+                     c_hi));
+              checked++;
+            end
+          end
+        end
+      end
+    end
+    $display("dram_geometry: %0d windows compared", checked);
+  endtask
+
+  int tr_geometry_steps[3] = '{0, 3, 5};
+
   task automatic train_tests(input string name, output bit ran);
     int steps;
     ran = 1'b1;
@@ -789,6 +829,7 @@
       "train_restore": test_train_restore();
       "train_time": test_train_time();
       "train_centring": test_train_centring(steps);
+      "dram_geometry": test_dram_geometry();
       default: ran = 1'b0;
     endcase
   endtask
