@@ -319,7 +319,7 @@ for every cycle, the number of words of its store corrected in that cycle, and
 saturates at 255. A word is corrected when a decoder reads it with a
 single-bit error:
 
-* active bank: every active word, in every cycle;
+* active bank: every active word that is not poisoned, in every cycle;
 * shadow banks: every word read by a bulk load, an APB read or the scrubber,
   one per bank;
 * default table: the row of the active set point in every cycle, and an APB
