@@ -631,12 +631,15 @@
     q_beat.delete();
     q_rec.delete();
 
-    // Channel 0 back at its defaults, the set point not trained, the time-out reported
+    // Channel 0 back at its defaults and the later channels never trained, the set point
+    // not trained, the time-out reported
     load_default_words(0);
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (slot_on_bus(slot) && bus_word(0, slot) !== bus_value(exp_word[0][0][slot], slot))
-        fail($sformatf("ch 0 slot %0d after the time-out: 0x%04h, default 0x%04h", slot,
-                       bus_word(0, slot), exp_word[0][0][slot]));
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_on_bus(slot) && bus_word(ch, slot) !== bus_value(exp_word[0][ch][slot], slot))
+          fail($sformatf("ch %0d slot %0d after the time-out: 0x%04h, default 0x%04h", ch, slot,
+                         bus_word(ch, slot), exp_word[0][ch][slot]));
+      end
     end
     apb_expect(REG_SP_VALID, 32'h0, 32'h1, "SP_VALID after the time-out");
     apb_expect(REG_TRAIN_STATUS, 32'h100, 32'h0000_7700, "TRAIN_STATUS after the time-out");
