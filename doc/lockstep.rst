@@ -2,7 +2,7 @@ Lockstep wrapper
 ================
 
 The lockstep wrapper (``mrw_lockstep``) holds two copies of the training
-engine. Engine A (``u_engine_a``) takes the block's inputs directly and its
+engine. Engine A (``u_engine_a``) takes its inputs directly and its
 outputs drive the rest of the block. Engine B (``u_engine_b``) runs the same
 work two cycles later, and a registered comparator checks that both engines
 produce the same outputs. Every flop of the wrapper is reset by the block
@@ -16,7 +16,9 @@ through two reset flops, and engine B takes the second stage. Engine B's
 reset is the block reset passed through the reset synchronizer wrapper, so
 it asserts with the block reset and releases two clock edges later. Engine B
 therefore sees, two cycles late, exactly the inputs and reset release that
-engine A saw. ``safe_eng_abort`` is one of the delayed inputs.
+engine A saw. ``safe_eng_abort`` is one of the delayed inputs, and so are
+the response beats, which come from the response filter (*Response
+filter*), so both engines see the same filtered stream.
 
 Comparator
 ----------
@@ -34,7 +36,8 @@ Group Outputs
 2     ``eng_drv_trim_wr``, ``eng_drv_trim_rd``, ``eng_drv_delta``
 3     ``eng_regs_mrt_rd_valid``, ``eng_regs_mrt_rd_idx``
 4     ``eng_dfi_phyupd_req``, ``eng_dfi_step_pending``, ``eng_dfi_job_done``,
-      ``eng_dfi_job_status``, ``eng_dfi_timeout_ch``, ``eng_dfi_step_err``
+      ``eng_dfi_job_status``, ``eng_dfi_timeout_ch``, ``eng_dfi_step_err``,
+      ``eng_regs_osc_reject``
 5     ``eng_ls_signature``
 ===== ====================================================================
 

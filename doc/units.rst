@@ -6,16 +6,18 @@ command encoding and the register addresses are in ``mrw_pkg``. Every unit
 takes ``clk`` and the synchronized active-low ``rst_n``. Internal signals are
 named ``source_destination_meaning``; a registered signal ends in ``_q``.
 
-==================== ========================================================
+==================== =============================================================================
 Module               Holds
-==================== ========================================================
+==================== =============================================================================
 ``mrw_top``          the units and their wiring, the reset synchronizer
 ``mrw_rst_sync``     reset synchronizer wrapper
 ``mrw_secded_enc``   SECDED encoder, combinational
 ``mrw_secded_dec``   SECDED decoder, combinational
 ``mrw_ram_sp``       single-port RAM wrapper (flops or macro)
-``mrw_apb_regs``     APB4 completer, registers, MR table, default table
-``mrw_trim_store``   shadow banks, per-bank arbiter, init sweep
+``mrw_apb_regs``     APB4 completer, registers, interrupts
+``mrw_fsp_regs``     per-set-point configuration registers, inside ``mrw_apb_regs``
+``mrw_cfg_tables``   MR table and default table with SECDED and scrubbing, inside ``mrw_apb_regs``
+``mrw_trim_store``   shadow banks, per-bank arbiter, init sweep, scrubber
 ``mrw_trim_driver``  active bank, decoders, trim bus, gating, loads, mirror
 ``mrw_dfi_ctrl``     DFI handshake, job selection, update windows
 ``mrw_safe_state``   fault latch, cause capture, freeze, default load
@@ -23,12 +25,16 @@ Module               Holds
 ``mrw_rsp_filter``   owed and stale response counts, stale drain, command hold
 ``mrw_lockstep``     engines A and B, delay lines, comparator
 ``mrw_train_engine`` one training engine
-``mrw_train_seq``    micro-sequencer and its program ROM
+``mrw_train_seq``    micro-sequencer
+``mrw_ucode_pkg``    micro-instruction format and program ROM
+``mrw_seq_issue``    probe and command issue of the sequencer
+``mrw_seq_units``    per-unit defaults, Vref defaults and oscillator count of the sequencer
 ``mrw_eye_search``   pass counts, votes, coarse and fine search, rescans, centring
 ``mrw_vref_search``  Vref grid of the 2D steps, scores and choice
-``mrw_pattern``      expected data and per-bit checker
+``mrw_pattern``      FIFO data generators, expected data and per-unit checker
 ``mrw_drift_track``  oscillator tracking and gate tracking
-==================== ========================================================
+``mrw_osc_div``      restoring divider of the oscillator delay estimate
+==================== =============================================================================
 
 Primitives
 ----------
@@ -248,7 +254,8 @@ Port                     Dir Type                        Meaning
 ``regs_drv_rd_ch``       in  [1:0]                       active-window read address
 ``regs_drv_rd_slot``     in  [6:0]
 ``drv_regs_rd_data``     out trim_data_t                 data, cycle after the address
-``drv_regs_sbe``         out logic                       pulse, a single-bit error was corrected
+``drv_regs_sbe_count``   out [7:0]                       active words corrected in one cycle, clamped at 255
+``drv_regs_delta_sat``   out logic                       pulse, a delta saturated a word
 ``drv_store_bulk_req``   out logic                       pulse
 ``drv_store_bulk_fsp``   out [2:0]
 ``store_drv_bulk_valid`` in  logic                       one slot of every channel this cycle
@@ -269,25 +276,26 @@ it. A default load (handshake or safe state) and a bulk load clear every
 dirty bit they overwrite.
 
 ``mrw_trim_store`` serves, per bank and highest first, the init sweep, word
-repairs, the bulk load, mirror writes and APB:
+repairs, the bulk load, mirror writes, the scrubber and APB:
 
-===================== === =========== =====================================================
-Port                  Dir Type        Meaning
-===================== === =========== =====================================================
-``store_init_done``   out logic       the sweep has ended
-``regs_store_req``    in  logic       APB shadow access, held until the ack
-``regs_store_we``     in  logic
-``regs_store_ch``     in  [1:0]
-``regs_store_fsp``    in  [2:0]
-``regs_store_slot``   in  [6:0]
-``regs_store_wdata``  in  trim_data_t
-``store_regs_ack``    out logic       pulse, the access is done
-``store_regs_rdata``  out trim_data_t corrected read data, with the ack
-``store_regs_ue``     out logic       the read word was uncorrectable, with the ack
-``store_regs_sbe``    out logic       pulse, a corrected single-bit error
-``store_safe_ue``     out ue_report_t uncorrectable word read by any client
-``safe_store_repair`` in  ue_report_t rewrite this word with its kind's encoded reset value
-===================== === =========== =====================================================
+============================= === =========== =====================================================
+Port                          Dir Type        Meaning
+============================= === =========== =====================================================
+``store_init_done``           out logic       the sweep has ended
+``regs_store_req``            in  logic       APB shadow access, held until the ack
+``regs_store_we``             in  logic
+``regs_store_ch``             in  [1:0]
+``regs_store_fsp``            in  [2:0]
+``regs_store_slot``           in  [6:0]
+``regs_store_wdata``          in  trim_data_t
+``store_regs_ack``            out logic       pulse, the access is done
+``store_regs_rdata``          out trim_data_t corrected read data, with the ack
+``store_regs_ue``             out logic       the read word was uncorrectable, with the ack
+``store_regs_sbe_count``      out [7:0]       banks whose read had a corrected single-bit error
+``regs_store_scrub_interval`` in  [15:0]      SCRUB_CFG.INTERVAL
+``store_safe_ue``             out ue_report_t uncorrectable word read by any client
+``safe_store_repair``         in  ue_report_t rewrite this word with its kind's encoded reset value
+============================= === =========== =====================================================
 
 ``mrw_apb_regs`` ports besides APB:
 
@@ -322,8 +330,14 @@ Port                               Dir    Type                        Meaning
 ``safe_regs_fault``                in     logic                       fault latched
 ``safe_regs_fault_set``            in     logic                       pulse at entry
 ``safe_regs_fault_info``           in     fault_info_t                held while latched
-``store_regs_sbe``                 in     logic
-``drv_regs_sbe``                   in     logic
+``store_regs_sbe_count``           in     [7:0]
+``drv_regs_sbe_count``             in     [7:0]
+``drv_regs_delta_sat``             in     logic                       pulse
+``regs_store_scrub_interval``      out    [15:0]
+``eng_regs_osc_reject``            in     logic                       pulse, from engine A
+``filt_regs_rsp_err``              in     logic                       pulse, sets IRQ_STATUS.RSP_ERR
+``filt_regs_drain_timeout``        in     logic                       pulse, sets TRAIN_STATUS.timeout
+``filt_regs_drain_ch``             in     [1:0]                       TRAIN_STATUS channel, with the pulse
 ``regs_dfi_sp_valid``              out    [NUM_FSP-1:0]
 ``regs_safe_clear``                out    logic                       pulse, COMMAND.FAULT_CLEAR written
 ``regs_safe_mrt_ue``               out    ue_report_t                 MR table entry uncorrectable (engine or APB read)

@@ -6,26 +6,24 @@ module mrw_pattern
     localparam int unsigned NUM_DQ       = DQ_PER_LANE * LANES_PER_CH,
     localparam int unsigned BEAT_W       = BEAT_XFERS * NUM_DQ
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         seq_pat_clear,
-    input  logic                         seq_pat_load,
-    input  logic      [             7:0] seq_pat_lo,
-    input  logic      [             7:0] seq_pat_hi,
-    input  logic      [             7:0] seq_pat_inv,
-    input  pat_mode_e                    seq_pat_mode = PM_CAL_DQ,
-    input  pattern_e                     seq_pat_pattern = PAT_PRBS7,
-    input  logic                         seq_pat_seed = 1'b0,
-    input  logic                         seq_pat_wr_next = 1'b0,
-    output logic      [      BEAT_W-1:0] pat_seq_wr_data,
-    input  logic                         seq_pat_rsp_valid,
-    input  logic                         seq_pat_rsp_last,
-    input  logic      [      BEAT_W-1:0] seq_pat_rsp_data,
-    output logic                         pat_seq_result_valid,
-    output logic      [      NUM_DQ-1:0] pat_seq_unit_pass,
-    output logic      [      NUM_DQ-1:0] pat_seq_dq_pass,
-    output logic      [LANES_PER_CH-1:0] pat_seq_lane_pass,
-    output logic      [            15:0] pat_seq_signature
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   seq_pat_clear,
+    input  logic                   seq_pat_load,
+    input  logic      [       7:0] seq_pat_lo,
+    input  logic      [       7:0] seq_pat_hi,
+    input  logic      [       7:0] seq_pat_inv,
+    input  pat_mode_e              seq_pat_mode,
+    input  pattern_e               seq_pat_pattern,
+    input  logic                   seq_pat_seed,
+    input  logic                   seq_pat_wr_next,
+    output logic      [BEAT_W-1:0] pat_seq_wr_data,
+    input  logic                   seq_pat_rsp_valid,
+    input  logic                   seq_pat_rsp_last,
+    input  logic      [BEAT_W-1:0] seq_pat_rsp_data,
+    output logic                   pat_seq_result_valid,
+    output logic      [NUM_DQ-1:0] pat_seq_unit_pass,
+    output logic      [      15:0] pat_seq_signature
 );
 
   localparam int unsigned BEAT_IDX_W = 2;  // counts to 2, a third beat is an overrun
@@ -384,8 +382,6 @@ module mrw_pattern
 
   assign pat_seq_result_valid = result_valid_q;
   assign pat_seq_wr_data      = wr_data_q;
-  assign pat_seq_dq_pass      = dq_pass_q;
-  assign pat_seq_lane_pass    = lane_pass;
 
   // ---------------------------------------------------------------------
   // SIGNATURE

@@ -103,11 +103,6 @@ module mrw_train_engine
   logic                        seq_pat_rsp_last;
   logic                        pat_seq_result_valid;
   logic      [  NUM_UNITS-1:0] pat_seq_unit_pass;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Per-DQ and per-lane results are folded into the per-unit result
-  logic      [  NUM_UNITS-1:0] pat_seq_dq_pass;
-  logic      [LANES_PER_CH-1:0] pat_seq_lane_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [           15:0] pat_seq_signature;
 
   // SEQUENCER TO DRIFT TRACKER
@@ -288,8 +283,6 @@ module mrw_train_engine
       .seq_pat_rsp_data    (cmd_rsp_data),
       .pat_seq_result_valid(pat_seq_result_valid),
       .pat_seq_unit_pass   (pat_seq_unit_pass),
-      .pat_seq_dq_pass     (pat_seq_dq_pass),
-      .pat_seq_lane_pass   (pat_seq_lane_pass),
       .pat_seq_signature   (pat_seq_signature)
   );
 
