@@ -39,7 +39,9 @@ not latched or ``regs_safe_clear`` is high. In cycle t + 1:
   cycle t and every set point active in cycles t - 8 to t - 1.
 
 ``safe_fault`` also drives the ``fault`` port and ``safe_eng_abort``, so both
-engines are held at their reset values while the fault is latched.
+engines are held at their reset values while the fault is latched. The
+response filter takes the same signal: its first cycle is a stop, and while
+it is high every owed response is stale (*Response filter*).
 
 A cause while the fault is already latched changes nothing, except that a
 shadow-word report always clears the valid bit of the set point in its
