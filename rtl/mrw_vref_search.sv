@@ -142,6 +142,7 @@ module mrw_vref_search
   // DERIVED CONTROLS
   // ---------------------------------------------------------------------
   logic restart;
+  logic grid_phase;
   logic [L-1:0] groups_all;
   logic [L-1:0] groups_zero;
   logic [L-1:0] groups_open;
@@ -149,8 +150,12 @@ module mrw_vref_search
   logic walk_last;
   logic [OFFSET_W-1:0] quarter_wide;
   logic [GROUP_W-1:0] walk_group;
+  logic [L-1:0] prep_mask;  // groups of the point being prepared
+  logic [L-1:0][CODE_W-1:0] prep_own;  // each group's own code at that point
+  logic [CODE_W-1:0] prep_lowest;  // code of the lowest group taking part
 
   assign restart = seq_vref_clear || seq_vref_start;
+  assign grid_phase = phase_q == PH_COARSE || phase_q == PH_REPEAT || phase_q == PH_FINE;
 
   always_comb begin
     groups_all = '0;
@@ -287,10 +292,30 @@ module mrw_vref_search
   // ---------------------------------------------------------------------
   // POINT SEQUENCE
   // ---------------------------------------------------------------------
+  always_comb begin
+    prep_mask = (phase_q == PH_COARSE) ? groups_all : group_mask_q;
+
+    for (int g = 0; g < L; g++) begin
+      if (phase_q == PH_FINE) begin
+        prep_own[g] = clamp_fine(SUM_W'(base_q[g]) + {offset_q[OFFSET_W-1], offset_q});
+      end else begin
+        prep_own[g] = clamp_grid(grid_code_q);
+      end
+    end
+
+    prep_lowest = prep_own[0];
+    for (int g = L - 1; g >= 0; g--) begin
+      if (prep_mask[g]) begin
+        prep_lowest = prep_own[g];
+      end
+    end
+  end
+
   // Coarse and repeat: one code for every group, START + j * STEP clamped.
-  // Fine: b + i * q per open group, i = -3, -2, -1, 1, 2, 3. Groups outside
-  // the point copy the code of the lowest group taking part, so code[0] is
-  // the common code whenever the point is uniform.
+  // Fine: b + i * q per open group, i = -3, -2, -1, 1, 2, 3. The groups of the
+  // repeat and of the fine grid are fixed when the phase begins. Groups
+  // outside the point copy the code of the lowest group taking part, so
+  // code[0] is the common code whenever the point is uniform.
   always_comb begin
     point_d      = point_q;
     grid_code_d  = grid_code_q;
@@ -308,14 +333,16 @@ module mrw_vref_search
       group_mask_d = '0;
       code_d       = '0;
       base_d       = '0;
-    end else if (step_q == ST_PREP && grid_last) begin
+    end else if (grid_phase && step_q == ST_PREP && grid_last) begin
       point_d     = '0;
       grid_code_d = GRID_W'(grid_q.start);
       if (phase_q == PH_COARSE && groups_zero != '0) begin
-        halve_d = 1'b1;
+        halve_d      = 1'b1;
+        group_mask_d = groups_zero;
       end else begin
-        base_d   = best_code_q;
-        offset_d = '0 - quarter_wide - (quarter_wide << 1);
+        base_d       = best_code_q;
+        offset_d     = '0 - quarter_wide - (quarter_wide << 1);
+        group_mask_d = groups_open;
       end
       if (phase_d == PH_DONE) begin
         group_mask_d = '0;
@@ -323,35 +350,10 @@ module mrw_vref_search
           code_d[g] = groups_all[g] ? best_code_q[g] : best_code_q[0];
         end
       end
-    end else if (step_q == ST_PREP) begin
-      logic [L-1:0] mask;
-      logic [L-1:0][CODE_W-1:0] own;
-      logic [CODE_W-1:0] lowest;
-
-      unique case (phase_q)
-        PH_REPEAT: mask = groups_zero;
-        PH_FINE:   mask = groups_open;
-        default:   mask = groups_all;
-      endcase
-
+    end else if (grid_phase && step_q == ST_PREP) begin
+      group_mask_d = prep_mask;
       for (int g = 0; g < L; g++) begin
-        if (phase_q == PH_FINE) begin
-          own[g] = clamp_fine(SUM_W'(base_q[g]) + {offset_q[OFFSET_W-1], offset_q});
-        end else begin
-          own[g] = clamp_grid(grid_code_q);
-        end
-      end
-
-      lowest = own[0];
-      for (int g = L - 1; g >= 0; g--) begin
-        if (mask[g]) begin
-          lowest = own[g];
-        end
-      end
-
-      group_mask_d = mask;
-      for (int g = 0; g < L; g++) begin
-        code_d[g] = mask[g] ? own[g] : lowest;
+        code_d[g] = prep_mask[g] ? prep_own[g] : prep_lowest;
       end
     end else if (step_q == ST_NEXT) begin
       point_d     = point_q + POINT_W'(1);
@@ -373,7 +375,7 @@ module mrw_vref_search
       group_mask_q <= '0;
       code_q       <= '0;
       base_q       <= '0;
-    end else if (restart || step_q == ST_PREP || step_q == ST_NEXT) begin
+    end else if (restart || (grid_phase && (step_q == ST_PREP || step_q == ST_NEXT))) begin
       point_q      <= point_d;
       grid_code_q  <= grid_code_d;
       offset_q     <= offset_d;
