@@ -1,19 +1,46 @@
 Eye search
 ==========
 
-``mrw_eye_search`` finds the centre of the passing window of up to
-``NUM_UNITS`` units in parallel. It owns the pass counters, the majority
-vote, the coarse scan with its run tracking, the two fine edge scans and the
-centring arithmetic. The sequencer writes the trims and issues the commands
-of each probe, and the eye search only names positions and takes results.
-The rules it implements are those of *Morwong-PHY interface specification*,
-sections Probes and One-dimensional eye search. This note fixes the timing
-and the cases those sections leave open.
+``mrw_eye_search`` finds the passing window of up to ``NUM_UNITS`` units in
+parallel and returns its edges and centre. It owns the pass counters, the
+majority vote, the coarse scan with its run tracking, the two fine edge
+scans, the rescan passes and the centring arithmetic. The sequencer writes
+the trims and issues the commands of each probe, and the eye search only
+names positions and takes results. The rules it implements are those of
+*Morwong-PHY interface specification*, sections Probes and One-dimensional
+eye search. This note fixes the timing and the cases those sections leave
+open.
 
 We keep every position in split form ``{ui, tap}`` with ``tap < T``. No
-divider is used anywhere. Each cycle does at most one add of two 10-bit
-fields and a compare, so the search spends cycles rather than logic, which is
-acceptable because it is far from throughput-critical.
+divider and no multiplier is used. Each cycle does at most one add of two
+10-bit fields and a compare, so the search spends cycles rather than logic,
+which is acceptable because it is far from throughput-critical.
+
+Structure
+---------
+
+The unit is split in two, with a thin wrapper that connects them and forms
+the outputs.
+
+===================== ==============================================================
+Module                Holds
+===================== ==============================================================
+``mrw_eye_search``    the two parts below, probe positions, edge outputs, signature
+``mrw_eye_ctrl``      phase and step control, settings, pass bookkeeping, setup
+                      loops, coarse position, probe and pass counters
+``mrw_eye_units``     per-unit pass counts, votes, runs, edges, work positions and
+                      centres, as arrays over all units
+===================== ==============================================================
+
+The controller drives one operation a cycle into the unit datapath
+(``ctrl_unit_op``, type ``eye_op_e`` in ``mrw_pkg``), together with the
+coarse position, the split distance of the fine scan start, the minimum run
+length, the edge window and the vote threshold. Every unit register is
+written only under an operation, so an idle controller leaves every result
+unchanged. The datapath returns the found flags, whether any unit has a
+qualifying run in the current pass, and whether the next fine probe would be
+empty. Both parts are instantiated once, with the per-unit state held in
+arrays, so the flop names are the same at every build.
 
 Ports
 -----
@@ -28,38 +55,47 @@ Port                        Behaviour
                             during a search abandons it and starts again.
 ``seq_eye_clear``           Returns every register to its reset value. It wins over a start in
                             the same cycle.
+``seq_eye_rescan``          Captured at the start. Low gives exactly one pass, as in the gate
+                            step.
 ``eye_seq_probe_valid``     High from the cycle a probe is offered until the cycle of
                             ``seq_eye_probe_ack``, inclusive. Mask and positions are stable
                             meanwhile.
-``eye_seq_probe_uniform``   High for the whole coarse phase, low otherwise.
-``eye_seq_probe_mask``      Coarse: the captured ``unit_en``. Fine: found units whose position
-                            is 0 or above.
+``eye_seq_probe_uniform``   High for every coarse probe of every pass, low for every fine probe,
+                            even when all units of a fine probe happen to share a position.
+``eye_seq_probe_mask``      Coarse: the units of the pass. Fine: units found in this pass whose
+                            position is 0 or above.
 ``eye_seq_probe_pos``       Coarse: every entry holds ``c_k``, masked or not. Fine: each masked
                             unit's own position, 0 for units outside the mask.
 ``seq_eye_probe_ack``       Taken only while ``probe_valid`` is high.
 ``seq_eye_pass_valid``      Counted only from the cycle after the ack until the P-th pulse.
                             Pulses at other times are ignored.
 ``eye_seq_done``            One-cycle pulse at the end of every started search.
-``eye_seq_found``           Set per unit at the end of the coarse phase, held until the next
-                            start or clear. It is guaranteed only from ``done`` on.
+``eye_seq_found``           Set per unit at the end of the coarse scan of the pass that finds
+                            it, held until the next start or clear. It is guaranteed only from
+                            ``done`` on.
 ``eye_seq_center``          Written in the cycle before ``done`` and held until the next start
                             or clear. It is 0 for a unit that was not found.
+``eye_seq_left``,           The edges of the pass that found the unit, held from ``done`` until
+``eye_seq_right``           the next start or clear, 0 for a unit that was not found.
 =========================== ===================================================================
 
 Settings captured at start
 --------------------------
 
-=================== ======= =========================================
+=================== ======= ========================================================
 Register            Width   Source
-=================== ======= =========================================
+=================== ======= ========================================================
 ``unit_en_q``       N       ``seq_eye_unit_en``
-``coarse_step_q``   9       S
+``pass_units_q``    N       ``seq_eye_unit_en``, then the units still missing
+``coarse_step_q``   9       S, halved at each rescan pass
 ``min_run_q``       8       F
-``points_q``        8       N (coarse points)
+``points_q``        8       N (coarse points), grown at each rescan pass
 ``passes_q``        3       P
-``scan_len_q``      10      S + F, one more than the fine probes
+``rescan_q``        1       ``seq_eye_rescan``
+``range_start_q``   16      R0, for the rescan passes
+``scan_len_q``      10      S + F of the pass, one more than the fine probes
 ``coarse_pos_q``    2 x 10  R0, widened
-=================== ======= =========================================
+=================== ======= ========================================================
 
 The settings of the search are these registers. The ``seq_eye_*`` inputs may
 change freely after the start cycle.
@@ -67,7 +103,7 @@ change freely after the start cycle.
 Phases
 ------
 
-The control is a phase register and a step register.
+The controller has a phase register and a step register.
 
 ============ ================================================================
 Phase        Work
@@ -77,9 +113,16 @@ SETUP        computes the minimum run length and splits S and F
 COARSE       one uniform probe per coarse point, run tracking
 LEFT         fine scan around ``c_k1``, left edge filter
 RIGHT        fine scan around ``c_k2``, right edge filter
-CENTRE       split-form midpoint of the edges
+RESCAN       one cycle, sets up the next pass
+CENTRE       split-form midpoint of the edges of every found unit
 DONE         one cycle, ``eye_seq_done`` high
 ============ ================================================================
+
+A pass is SETUP, COARSE and, when some unit of the pass has a qualifying
+run, LEFT and RIGHT. At the end of a pass the controller goes to RESCAN when
+the search has rescans, S is 2 or more and some enabled unit is still not
+found, and to CENTRE otherwise. Without rescans the phase sequence, and the
+cycle timing of every probe, are those of the single-pass search.
 
 Setup
 ~~~~~
@@ -129,14 +172,41 @@ left probe there are four extra cycles of fine preparation (LOAD, BUMP, SUB,
 BORROW), and the same holds between the last left probe and the first right
 probe.
 
+Unit operations
+~~~~~~~~~~~~~~~
+
+================== ==============================================================
+Operation          Unit datapath work
+================== ==============================================================
+``EOP_RESTART``    every unit register to 0 (start or clear)
+``EOP_PASS``       run lengths, run starts, best lengths, edge flags, votes,
+                   counts and the probe mask cleared; found flags and edges kept
+``EOP_COARSE_MASK`` probe mask from the pass's units, counts cleared
+``EOP_FINE_MASK``  probe mask from the units found in this pass at or above 0
+``EOP_COUNT``      one pass result counted
+``EOP_VOTE``       majority vote
+``EOP_COARSE_RUN`` coarse run tracking
+``EOP_COARSE_END`` units with a qualifying run become found
+``EOP_LEFT_LOAD``  work position from ``c_k1``, run and edge flag cleared
+``EOP_RIGHT_LOAD`` work position from ``c_k2``, run and edge flag cleared
+``EOP_STEP``       work position plus one tap
+``EOP_SUB``        work position minus the split distance, raw fields
+``EOP_BORROW``     negative tap fixed
+``EOP_LEFT_EDGE``  left edge filter
+``EOP_RIGHT_EDGE`` right edge filter
+``EOP_SUM``,       centre arithmetic
+``EOP_CARRY``,
+``EOP_HALVE``
+================== ==============================================================
+
 Coarse scan and run tracking
 ----------------------------
 
-Point ``k`` is probed at ``c_k = R0 + k * S`` with every enabled unit. The
-position register holds ``{ui, tap}`` in two 10-bit fields. ADVANCE adds the
-split S field by field, and the following MASK subtracts T from the tap when
-the sum is T or more, adding 1 to ui. Both S and the tap are below T after the
-split, so one subtraction always suffices.
+Point ``k`` is probed at ``c_k = R0 + k * S`` with every unit of the pass.
+The position register holds ``{ui, tap}`` in two 10-bit fields. ADVANCE adds
+the split S field by field, and the following MASK subtracts T from the tap
+when the sum is T or more, adding 1 to ui. Both S and the tap are below T
+after the split, so one subtraction always suffices.
 
 Each unit keeps its current run (start position and length) and its best run
 (start, end and length). TRACK updates them with the vote of point ``k``:
@@ -150,8 +220,10 @@ Each unit keeps its current run (start position and length) and its best run
 
 The best run is thus replaced while a longer run is still growing, and a later
 run of the same length never replaces an earlier one, which gives the lowest
-``k1`` on a tie. No coarse result is stored, and there is no second pass.
-At the last point a unit is found when its best length is non-zero.
+``k1`` on a tie. No coarse result is stored. At the last point a unit of the
+pass becomes found when its best length is non-zero. A non-zero best length
+also marks the unit as found in the current pass, which is what the fine
+scans use.
 
 Fine scans and edge filters
 ---------------------------
@@ -173,13 +245,14 @@ BORROW      a negative tap gets T added and ui loses 1.
 =========== ======================================================================
 
 This gives the first scan position ``c_k1 + 1 - S`` on the left and
-``c_k2 + 1 - F`` on the right. A scan has ``S + F - 1`` positions. When that
-is 0 or less, BORROW moves straight on to the next phase. After each probe
-ADVANCE adds one tap, so positions ascend by one.
+``c_k2 + 1 - F`` on the right, with S the step of the pass. A scan has
+``S + F - 1`` positions. When that is 0 or less, BORROW moves straight on to
+the next phase. After each probe ADVANCE adds one tap, so positions ascend by
+one.
 
-The edge filter uses a window ``W = max(F, 1)`` and only counts found units.
-In TRACK each such unit updates a run of consecutive passing positions, as in
-the coarse scan but with the length held at 255:
+The edge filter uses a window ``W = max(F, 1)`` and only counts units found
+in this pass. In TRACK each such unit updates a run of consecutive passing
+positions, as in the coarse scan but with the length held at 255:
 
 * LEFT: the first time a run reaches ``W``, its start becomes the left edge
   and a per-unit flag blocks later updates. Positions ascend, so this is the
@@ -193,6 +266,35 @@ so a unit whose filter never fires keeps them. A window is only judged on
 scanned positions. For the left scan the last candidate start is therefore
 ``c_k1 + F - W``, and for the right scan the first candidate end is
 ``c_k2 - F + W``.
+
+Rescan passes
+-------------
+
+The RESCAN cycle prepares the next pass from registered values only:
+
+* ``coarse_step_q`` becomes ``floor(S / 2)`` (a shift),
+* ``points_q`` becomes ``min(2N - 1, 255)`` (a shift and a decrement, 255
+  when N is 128 or more),
+* ``pass_units_q`` becomes the enabled units that are not found,
+* the coarse position returns to R0 and the point and scan counters to 0,
+* the setup loops restart with the new S, and ``scan_len_q`` becomes
+  ``S' + F``,
+* the unit datapath gets ``EOP_PASS``.
+
+The next pass then runs SETUP, COARSE, LEFT and RIGHT exactly like the first.
+Every coarse point of the new grid is probed again, including those of the
+earlier grids, and nothing of an earlier pass is reused except the found flags
+and the edges of the units it found. Those units are outside the probe mask
+of every later probe. Their votes are 0 and their best length stays 0, so
+neither run tracking nor the edge filters touch their edges again. The
+decision to rescan uses the found flags after the last fine scan of the pass,
+or after its coarse scan when that found nothing.
+
+A pass costs the setup, about ``N * (P + 5)`` cycles of coarse probes and
+``2 * (S + F - 1) * (P + 5) + 8`` cycles of fine probes when it finds a unit,
+plus the sequencer's trim writes and settle time per probe. The worst search
+(S = T = 256, F small, some unit never found) runs nine passes, the last ones
+at 255 points.
 
 Centre
 ------
@@ -217,7 +319,15 @@ the shift. This holds for odd T as well. The sum ui is at most 511, so the
 centre ui fits 8 bits.
 
 HALVE writes ``eye_seq_center`` (0 for units not found), and the next cycle is
-DONE.
+DONE. The centre is computed once, after the last pass, for every found unit.
+
+Timing
+------
+
+Every stage is one 10-bit add or subtract with a compare or a mux behind it,
+well inside one 1.875 ns cycle at the slow corner. The widest logic is the
+probe mask reduction (an OR over ``NUM_UNITS`` bits) that the controller reads
+in the fine MASK step, and the 3-bit pass counters of every unit.
 
 Cases the specification leaves open
 -----------------------------------
@@ -227,25 +337,31 @@ Cases the specification leaves open
   window of one position.
 * A fine position where every found unit is below 0 is not offered as a probe
   and counts as a fail.
-* N = 0 or an empty ``unit_en`` offers no probe and ends with nothing found.
+* N = 0 or an empty ``unit_en`` offers no probe and ends with nothing found,
+  with or without rescans (a rescan of N = 0 would have ``N' = 0`` as well).
 * P = 0 expects no pass pulse, so every unit fails every probe. An even P
   uses the same ``count > P / 2`` rule.
 * S is not limited to 1 to T by this unit. The setup split handles any S up
-  to 511, and S = 0 finds nothing unless F = 0.
-* The centre of a unit that was not found is 0.
+  to 511, and S = 0 finds nothing unless F = 0. A search with rescans and S
+  of 0 or 1 runs one pass.
+* ``eye_seq_probe_uniform`` marks the coarse probes only. A fine probe is
+  never uniform, even when all of its units sit at one position.
+* The centre and the edges of a unit that was not found are 0.
 
 Signature
 ---------
 
-``eye_seq_signature`` is the XOR of the 16-bit words of the concatenation of
-every register of the unit, padded with zeros to a whole number of words. It
-is combinational from the registers.
+``eye_seq_signature`` is the XOR of the controller's and the datapath's
+16-bit folds. Each fold is the XOR of the 16-bit words of the concatenation
+of every register of that part, padded with zeros to a whole number of
+words. It is combinational from the registers.
 
 Checks
 ------
 
-``mrw_eye_search_chk`` is bound into every instance. It checks the
-following.
+``mrw_eye_search_chk`` is bound into every instance. It keeps its own copy
+of P, ``unit_en``, N, the rescan flag and the step of the current pass, and
+checks the following.
 
 * Exactly P pass pulses arrive between an ack and the next ``probe_valid`` or
   ``done``, and no pulse arrives outside that interval.
@@ -253,9 +369,32 @@ following.
 * ``probe_valid`` holds with a stable mask and positions until the ack, and
   drops after it.
 * The probe mask is non-empty and within ``unit_en``. A uniform probe has one
-  position for all units, and every masked tap is below T.
+  position for all units and covers exactly the enabled units not found in an
+  earlier pass. A fine probe covers only units found in the current pass.
+  Every masked tap is below T.
+* A rescan pass starts only in a search with rescans, with S of 2 or more
+  and some enabled unit not found. A search with rescans and some coarse
+  point ends with every enabled unit found, or with S below 2.
 * ``done`` is a one-cycle pulse, and ``found`` is within ``unit_en``.
-* At ``done``, for each found unit, the left edge lies within ``c_k1 - S + 1``
-  to ``c_k1``, the right edge within ``c_k2`` to ``c_k2 + S - 1``, and the
-  centre equals the linear ``floor((left + right) / 2)``. Units not found
-  show a centre of 0.
+* At ``done``, for each found unit, with S the step of the pass that found
+  it, the left edge lies within ``c_k1 - S + 1`` to ``c_k1``, the right edge
+  within ``c_k2`` to ``c_k2 + S - 1``, both taps are below T, and the centre
+  equals the linear ``floor((left + right) / 2)``. Units not found show a
+  centre and edges of 0.
+
+The checks are sampled at probe offers and at ``done`` rather than in every
+cycle, so a register upset injected by the fault tests, which aborts the
+engines within a few cycles, does not fire them in between.
+
+Tests
+-----
+
+The unit testbench ``mrw_eye_tb`` drives the eye search and the Vref search
+together and takes every expected probe, edge, centre, grid point and chosen
+code from the C reference model. The rescan tests are ``eye_rescan_narrow``
+(S = 8, F = 2 and a 6-tap eye at each of the eight alignments against the
+coarse grid), ``eye_rescan_mixed`` (bits with no eye next to narrow ones),
+``eye_rescan_straddle`` (eyes narrower than S across a UI boundary),
+``eye_rescan_noise`` (random passes near the edges) and ``eye_rescan_random``
+(with clears and resets), run at T = 32, 64, 100 and 256 in the test list.
+Each of them fails when its stimulus reaches no rescan probe.

@@ -1,2 +1,4 @@
 +incdir+dv/model
+dv/checkers/mrw_eye_search_chk.sv
+dv/checkers/mrw_vref_search_chk.sv
 dv/unit/mrw_eye_tb.sv

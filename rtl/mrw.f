@@ -14,6 +14,8 @@ rtl/mrw_dfi_ctrl.sv
 rtl/mrw_safe_state.sv
 rtl/mrw_rsp_filter.sv
 rtl/mrw_pattern.sv
+rtl/mrw_eye_ctrl.sv
+rtl/mrw_eye_units.sv
 rtl/mrw_eye_search.sv
 rtl/mrw_vref_search.sv
 rtl/mrw_seq_issue.sv

@@ -266,6 +266,40 @@ package mrw_pkg;
   } fsp_cfg_t;
 
   // ---------------------------------------------------------------------
+  // EYE SEARCH
+  // ---------------------------------------------------------------------
+  localparam int unsigned EYE_FIELD_W     = 10;  // two's complement ui and tap of a work position
+
+  // Position with room for a borrow below 0 and a carry above 255 UI
+  typedef struct packed {
+    logic [EYE_FIELD_W-1:0] ui;
+    logic [EYE_FIELD_W-1:0] tap;
+  } eye_pos_t;
+
+  // Operation of the per-unit datapath in one cycle, issued by the pass controller
+  typedef enum logic [4:0] {
+    EOP_NONE        = 5'd0,
+    EOP_RESTART     = 5'd1,   // start or clear: every unit register to zero
+    EOP_PASS        = 5'd2,   // a rescan pass begins: runs and run lengths cleared
+    EOP_COARSE_MASK = 5'd3,   // probe mask from the pass's units, pass counts cleared
+    EOP_FINE_MASK   = 5'd4,   // probe mask from the units found in this pass at or above 0
+    EOP_COUNT       = 5'd5,   // one pass result counted
+    EOP_VOTE        = 5'd6,
+    EOP_COARSE_RUN  = 5'd7,   // coarse run tracking on the votes
+    EOP_COARSE_END  = 5'd8,   // units with a qualifying run are found
+    EOP_LEFT_LOAD   = 5'd9,   // work position from c_k1
+    EOP_RIGHT_LOAD  = 5'd10,  // work position from c_k2
+    EOP_STEP        = 5'd11,  // work position plus one tap
+    EOP_SUB         = 5'd12,  // work position minus the distance, raw fields
+    EOP_BORROW      = 5'd13,
+    EOP_LEFT_EDGE   = 5'd14,  // left edge filter on the votes
+    EOP_RIGHT_EDGE  = 5'd15,  // right edge filter on the votes
+    EOP_SUM         = 5'd16,  // centre: field sums of the edges
+    EOP_CARRY       = 5'd17,
+    EOP_HALVE       = 5'd18
+  } eye_op_e;
+
+  // ---------------------------------------------------------------------
   // HANDSHAKE JOBS
   // ---------------------------------------------------------------------
   typedef enum logic [1:0] {

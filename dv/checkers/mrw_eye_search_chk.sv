@@ -1,4 +1,4 @@
-// Probe handshake and result checks for the eye search.
+// Probe handshake, pass and result checks for the eye search.
 /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset on purpose
 module mrw_eye_search_chk
   import mrw_pkg::*;
@@ -10,6 +10,11 @@ module mrw_eye_search_chk
     input logic                   rst_n,
     input logic                   seq_eye_clear,
     input logic                   seq_eye_start,
+    input logic   [NUM_UNITS-1:0] seq_eye_unit_en,
+    input logic   [          8:0] seq_eye_coarse_step,
+    input logic   [          7:0] seq_eye_points,
+    input logic   [          2:0] seq_eye_passes,
+    input logic                   seq_eye_rescan,
     input logic                   eye_seq_probe_valid,
     input logic                   eye_seq_probe_uniform,
     input logic   [NUM_UNITS-1:0] eye_seq_probe_mask,
@@ -19,12 +24,11 @@ module mrw_eye_search_chk
     input logic                   eye_seq_done,
     input logic   [NUM_UNITS-1:0] eye_seq_found,
     input delay_t [NUM_UNITS-1:0] eye_seq_center,
-    input logic   [          2:0] passes_q,
-    input logic   [          8:0] coarse_step_q,
-    input logic   [NUM_UNITS-1:0] unit_en_q,
-    input logic   [NUM_UNITS-1:0] found_q,
-    input delay_t [NUM_UNITS-1:0] best_lo_q,
-    input delay_t [NUM_UNITS-1:0] best_hi_q
+    input delay_t [NUM_UNITS-1:0] eye_seq_left,
+    input delay_t [NUM_UNITS-1:0] eye_seq_right,
+    input eye_op_e                ctrl_unit_op,
+    input delay_t [NUM_UNITS-1:0] unit_low,
+    input delay_t [NUM_UNITS-1:0] unit_high
 );
 
   function automatic int linear(input delay_t pos);
@@ -52,6 +56,39 @@ module mrw_eye_search_chk
 
   logic restart;
   assign restart = seq_eye_clear || seq_eye_start;
+
+  // ---------------------------------------------------------------------
+  // SETTINGS AND PASSES
+  // ---------------------------------------------------------------------
+  // The checker keeps its own copy of the settings and of the step of the
+  // pass in progress: S at the start, halved at every rescan pass.
+  logic [NUM_UNITS-1:0] unit_en_q;
+  logic [          2:0] passes_q;
+  logic                 no_points_q;
+  logic                 rescan_q;
+  logic [          8:0] pass_step_q;
+  logic [NUM_UNITS-1:0] found_before_q;  // found in earlier passes
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_en_q      <= '0;
+      passes_q       <= '0;
+      no_points_q    <= 1'b0;
+      rescan_q       <= 1'b0;
+      pass_step_q    <= '0;
+      found_before_q <= '0;
+    end else if (restart) begin
+      unit_en_q      <= seq_eye_clear ? '0 : seq_eye_unit_en;
+      passes_q       <= seq_eye_clear ? '0 : seq_eye_passes;
+      no_points_q    <= seq_eye_clear ? 1'b0 : seq_eye_points == '0;
+      rescan_q       <= seq_eye_clear ? 1'b0 : seq_eye_rescan;
+      pass_step_q    <= seq_eye_clear ? '0 : seq_eye_coarse_step;
+      found_before_q <= '0;
+    end else if (ctrl_unit_op == EOP_PASS) begin
+      pass_step_q    <= pass_step_q >> 1;
+      found_before_q <= eye_seq_found;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // PASS PULSES PER PROBE
@@ -117,18 +154,43 @@ module mrw_eye_search_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       eye_seq_probe_valid |-> eye_seq_probe_mask != '0 && (eye_seq_probe_mask & ~unit_en_q) == '0);
 
+  // A coarse probe covers exactly the units not found in earlier passes
   a_uniform_probe :
   assert property (@(posedge clk) disable iff (!rst_n)
       eye_seq_probe_valid && eye_seq_probe_uniform |->
-      eye_seq_probe_mask == unit_en_q && all_at_first(
+      eye_seq_probe_mask == (unit_en_q & ~eye_seq_found) && all_at_first(
       eye_seq_probe_pos
   ));
+
+  // A fine probe covers only units found in this pass
+  a_fine_probe_this_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye_seq_probe_valid && !eye_seq_probe_uniform |->
+      (eye_seq_probe_mask & ~(eye_seq_found & ~found_before_q)) == '0);
 
   a_probe_tap_range :
   assert property (@(posedge clk) disable iff (!rst_n) eye_seq_probe_valid |-> taps_in_range(
       eye_seq_probe_mask, eye_seq_probe_pos
   ));
 
+  // ---------------------------------------------------------------------
+  // RESCAN PASSES
+  // ---------------------------------------------------------------------
+  a_rescan_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      ctrl_unit_op == EOP_PASS |->
+      rescan_q && pass_step_q >= 9'd2 && (unit_en_q & ~eye_seq_found) != '0);
+
+  // A search with rescans and some coarse point ends only when every unit is
+  // found or S is below 2
+  a_rescan_complete :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      eye_seq_done && rescan_q && !no_points_q && pass_step_q >= 9'd2 |->
+      eye_seq_found == unit_en_q);
+
+  // ---------------------------------------------------------------------
+  // DONE AND RESULTS
+  // ---------------------------------------------------------------------
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) eye_seq_done |=> !eye_seq_done);
 
@@ -140,25 +202,28 @@ module mrw_eye_search_chk
       eye_seq_done |-> (eye_seq_found & ~unit_en_q) == '0);
 
   // ---------------------------------------------------------------------
-  // EDGES AND CENTRE AGAINST THE CHOSEN RUN
+  // EDGES AND CENTRE AGAINST THE CHOSEN RUN OF THE FINDING PASS
   // ---------------------------------------------------------------------
-  // found_q rises at the end of the coarse scan, while best_lo_q and
-  // best_hi_q still hold c_k1 and c_k2.
-  delay_t [NUM_UNITS-1:0] run_lo_q;
-  delay_t [NUM_UNITS-1:0] run_hi_q;
-  logic   [NUM_UNITS-1:0] found_seen_q;
+  // found rises at the end of a coarse scan, while the edge registers still
+  // hold c_k1 and c_k2; the pass step is recorded with them.
+  delay_t [NUM_UNITS-1:0]      run_lo_q;
+  delay_t [NUM_UNITS-1:0]      run_hi_q;
+  logic   [NUM_UNITS-1:0][8:0] run_step_q;
+  logic   [NUM_UNITS-1:0]      found_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_lo_q     <= '0;
       run_hi_q     <= '0;
+      run_step_q   <= '0;
       found_seen_q <= '0;
     end else begin
-      found_seen_q <= found_q;
+      found_seen_q <= eye_seq_found;
       for (int u = 0; u < NUM_UNITS; u++) begin
-        if (found_q[u] && !found_seen_q[u]) begin
-          run_lo_q[u] <= best_lo_q[u];
-          run_hi_q[u] <= best_hi_q[u];
+        if (eye_seq_found[u] && !found_seen_q[u]) begin
+          run_lo_q[u]   <= unit_low[u];
+          run_hi_q[u]   <= unit_high[u];
+          run_step_q[u] <= pass_step_q;
         end
       end
     end
@@ -172,11 +237,11 @@ module mrw_eye_search_chk
     int right;
     int centre;
 
-    assign step   = int'(coarse_step_q);
+    assign step   = int'(run_step_q[u]);
     assign run_lo = linear(run_lo_q[u]);
     assign run_hi = linear(run_hi_q[u]);
-    assign left   = linear(best_lo_q[u]);
-    assign right  = linear(best_hi_q[u]);
+    assign left   = linear(eye_seq_left[u]);
+    assign right  = linear(eye_seq_right[u]);
     assign centre = linear(eye_seq_center[u]);
 
     a_left_near_run :
@@ -189,18 +254,21 @@ module mrw_eye_search_chk
         eye_seq_done && eye_seq_found[u] |->
         right == run_hi || (right >= run_hi && right <= run_hi + step - 1));
 
-    a_centre_in_window :
+    a_edge_taps :
     assert property (@(posedge clk) disable iff (!rst_n)
-        eye_seq_done && eye_seq_found[u] |-> centre >= left && centre <= right);
+        eye_seq_done && eye_seq_found[u] |->
+        int'(eye_seq_left[u].tap) < int'(TAPS_PER_UI) &&
+        int'(eye_seq_right[u].tap) < int'(TAPS_PER_UI) && left <= right);
 
     a_centre_is_midpoint :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
         centre == (left + right) / 2 && int'(eye_seq_center[u].tap) < int'(TAPS_PER_UI));
 
-    a_centre_zero_unfound :
+    a_zero_unfound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        eye_seq_done && !eye_seq_found[u] |-> eye_seq_center[u] == '0);
+        eye_seq_done && !eye_seq_found[u] |->
+        eye_seq_center[u] == '0 && eye_seq_left[u] == '0 && eye_seq_right[u] == '0);
   end
 
 endmodule
@@ -213,6 +281,11 @@ bind mrw_eye_search mrw_eye_search_chk #(
     .rst_n                (rst_n),
     .seq_eye_clear        (seq_eye_clear),
     .seq_eye_start        (seq_eye_start),
+    .seq_eye_unit_en      (seq_eye_unit_en),
+    .seq_eye_coarse_step  (seq_eye_coarse_step),
+    .seq_eye_points       (seq_eye_points),
+    .seq_eye_passes       (seq_eye_passes),
+    .seq_eye_rescan       (seq_eye_rescan),
     .eye_seq_probe_valid  (eye_seq_probe_valid),
     .eye_seq_probe_uniform(eye_seq_probe_uniform),
     .eye_seq_probe_mask   (eye_seq_probe_mask),
@@ -222,10 +295,9 @@ bind mrw_eye_search mrw_eye_search_chk #(
     .eye_seq_done         (eye_seq_done),
     .eye_seq_found        (eye_seq_found),
     .eye_seq_center       (eye_seq_center),
-    .passes_q             (passes_q),
-    .coarse_step_q        (coarse_step_q),
-    .unit_en_q            (unit_en_q),
-    .found_q              (found_q),
-    .best_lo_q            (best_lo_q),
-    .best_hi_q            (best_hi_q)
+    .eye_seq_left         (eye_seq_left),
+    .eye_seq_right        (eye_seq_right),
+    .ctrl_unit_op         (ctrl_unit_op),
+    .unit_low             (unit_low),
+    .unit_high            (unit_high)
 );

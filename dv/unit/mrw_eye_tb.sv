@@ -6,6 +6,7 @@ module mrw_eye_tb;
   parameter int unsigned TAPS_PER_UI = 64;
 
   localparam int unsigned NUM_UNITS = 16;
+  localparam int unsigned LANES = NUM_UNITS / 8;
   localparam int POSITIONS = 256 * TAPS_PER_UI;  // linear positions of the delay line
   localparam int PROBE_WAIT_LIMIT = 4000;  // cycles allowed for a probe or done to appear
   localparam int RUN_LIMIT = 5_000_000;  // cycles of the whole run
@@ -32,6 +33,7 @@ module mrw_eye_tb;
   logic   [          7:0] seq_eye_min_run;
   logic   [          7:0] seq_eye_points;
   logic   [          2:0] seq_eye_passes;
+  logic                   seq_eye_rescan;
   logic                   eye_seq_probe_valid;
   logic                   eye_seq_probe_uniform;
   logic   [NUM_UNITS-1:0] eye_seq_probe_mask;
@@ -42,6 +44,8 @@ module mrw_eye_tb;
   logic                   eye_seq_done;
   logic   [NUM_UNITS-1:0] eye_seq_found;
   delay_t [NUM_UNITS-1:0] eye_seq_center;
+  delay_t [NUM_UNITS-1:0] eye_seq_left;
+  delay_t [NUM_UNITS-1:0] eye_seq_right;
   logic   [         15:0] eye_seq_signature;
 
   mrw_eye_search #(
@@ -58,6 +62,7 @@ module mrw_eye_tb;
       .seq_eye_min_run      (seq_eye_min_run),
       .seq_eye_points       (seq_eye_points),
       .seq_eye_passes       (seq_eye_passes),
+      .seq_eye_rescan       (seq_eye_rescan),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),
       .eye_seq_probe_mask   (eye_seq_probe_mask),
@@ -68,7 +73,53 @@ module mrw_eye_tb;
       .eye_seq_done         (eye_seq_done),
       .eye_seq_found        (eye_seq_found),
       .eye_seq_center       (eye_seq_center),
+      .eye_seq_left         (eye_seq_left),
+      .eye_seq_right        (eye_seq_right),
       .eye_seq_signature    (eye_seq_signature)
+  );
+
+  logic                          seq_vref_clear;
+  logic                          seq_vref_start;
+  vref_grid_t                    seq_vref_grid;
+  logic                          seq_vref_per_lane;
+  logic       [    LANES-1:0][6:0] seq_vref_dflt;
+  logic                          vref_seq_point_valid;
+  logic       [    LANES-1:0][6:0] vref_seq_code;
+  logic       [    LANES-1:0]      vref_seq_group_mask;
+  logic                          vref_seq_uniform;
+  logic       [NUM_UNITS-1:0]      vref_seq_unit_en;
+  logic                          vref_seq_halve;
+  logic                          seq_vref_point_ack;
+  logic                          vref_seq_done;
+  logic       [    LANES-1:0]      vref_seq_found;
+  logic       [           15:0]    vref_seq_signature;
+
+  mrw_vref_search #(
+      .NUM_UNITS   (NUM_UNITS),
+      .LANES_PER_CH(LANES),
+      .TAPS_PER_UI (TAPS_PER_UI)
+  ) u_vref (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_vref_clear      (seq_vref_clear),
+      .seq_vref_start      (seq_vref_start),
+      .seq_vref_grid       (seq_vref_grid),
+      .seq_vref_per_lane   (seq_vref_per_lane),
+      .seq_vref_dflt       (seq_vref_dflt),
+      .vref_seq_point_valid(vref_seq_point_valid),
+      .vref_seq_code       (vref_seq_code),
+      .vref_seq_group_mask (vref_seq_group_mask),
+      .vref_seq_uniform    (vref_seq_uniform),
+      .vref_seq_unit_en    (vref_seq_unit_en),
+      .vref_seq_halve      (vref_seq_halve),
+      .seq_vref_point_ack  (seq_vref_point_ack),
+      .eye_seq_done        (eye_seq_done),
+      .eye_seq_found       (eye_seq_found),
+      .eye_seq_left        (eye_seq_left),
+      .eye_seq_right       (eye_seq_right),
+      .vref_seq_done       (vref_seq_done),
+      .vref_seq_found      (vref_seq_found),
+      .vref_seq_signature  (vref_seq_signature)
   );
 
   initial clk = 1'b0;
@@ -86,7 +137,35 @@ module mrw_eye_tb;
   int units_found;
   int noise_width;  // taps either side of an edge that pass at random
   int aborts;
+  int rescan_searches;  // searches started with rescans
+  int rescan_probes;  // probes of rescan passes
+  int grids;
+  int grid_points;
+  int halve_points;  // grid points searched at S' and N'
+  int split_points;  // grid points with more than one code
+  int end_points;  // grid points at code 0 or 127
+  int default_groups;  // groups left at their default code
+  int min_rescan_probes;  // stimulus the test must reach, checked at the end
+  int min_grid_points;
+  int min_halve_points;
+  int min_split_points;
+  int min_end_points;
+  bit search_ok;  // the last search ended with done, as the model expected
+  bit vref_ack_with_start;  // acknowledge the Vref point with the next search start
   bit verbose;
+
+  // Vref grid and the channel behind it. A unit's eye is unit_width[u] taps wide at
+  // its lane's optimum code and loses lane_slope taps per code away from it.
+  int grid_per_lane;
+  int grid_start;
+  int grid_step;
+  int grid_count;
+  int grid_dflt[4];
+  int lane_code[4];  // Vref code each lane sees now
+  int lane_opt[4];
+  int lane_slope[4];
+  int unit_mid[NUM_UNITS];
+  int unit_width[NUM_UNITS];
 
   // Search settings, positions are linear
   int cfg_unit_en;
@@ -95,6 +174,7 @@ module mrw_eye_tb;
   int cfg_points;
   int cfg_min_run;
   int cfg_passes;
+  int cfg_rescan;
 
   // Pass windows
   int win_kind[NUM_UNITS];
@@ -147,6 +227,10 @@ module mrw_eye_tb;
   task automatic finish_run();
     $display("searches %0d, probes checked %0d, units found %0d, aborts %0d", searches,
              probes_checked, units_found, aborts);
+    $display("rescan searches %0d, rescan probes %0d, grids %0d, grid points %0d", rescan_searches,
+             rescan_probes, grids, grid_points);
+    $display("grid points at S/2 %0d, with several codes %0d, at code 0 or 127 %0d, groups at default %0d",
+             halve_points, split_points, end_points, default_groups);
     if (center_err_count > 0)
       $display(
           "centring error over %0d clean windows: mean %0.2f taps, max %0.1f taps",
@@ -154,6 +238,29 @@ module mrw_eye_tb;
           center_err_sum / center_err_count,
           center_err_max
       );
+    if (rescan_probes < min_rescan_probes)
+      report_error($sformatf(
+                   "stimulus reached %0d rescan probes, the test needs %0d",
+                   rescan_probes,
+                   min_rescan_probes
+                   ));
+    if (halve_points < min_halve_points || split_points < min_split_points ||
+        end_points < min_end_points)
+      report_error($sformatf(
+                   "stimulus reached %0d, %0d, %0d halved, split and end points, the test needs %0d, %0d, %0d",
+                   halve_points,
+                   split_points,
+                   end_points,
+                   min_halve_points,
+                   min_split_points,
+                   min_end_points
+                   ));
+    if (grid_points < min_grid_points)
+      report_error($sformatf(
+                   "stimulus reached %0d grid points, the test needs %0d",
+                   grid_points,
+                   min_grid_points
+                   ));
     if (errors == 0 && searches > 0) $display("TEST PASSED");
     else begin
       if (searches == 0) $error("no search was run");
@@ -399,6 +506,99 @@ module mrw_eye_tb;
     place_windows(10, 10, 30, 10);
   endtask
 
+  // Narrow eyes at every alignment against the coarse grid: S = 8, F = 2 and a 6-tap eye
+  // at c_k + a, a = 0 to 7. Only a = 1 and 2 hold no coarse point and need the rescan.
+  task automatic config_rescan_narrow(int shift);
+    int first_k;
+    cfg_unit_en = (1 << NUM_UNITS) - 1;
+    cfg_step = 8;
+    cfg_min_run = 2;
+    cfg_passes = odd_passes();
+    cfg_range_start = pick(0, 4 * TAPS_PER_UI);
+    cfg_points = pick(8, 24);
+    fit_points();
+    noise_width = 0;
+    first_k = pick(1, cfg_points - 3);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      win_kind[u] = WIN_NARROW;
+      win_lo[u] = cfg_range_start + (first_k + u / 8) * cfg_step + (u + shift) % 8;
+      win_hi[u] = win_lo[u] + 5;
+      twin_lo[u] = 1;
+      twin_hi[u] = 0;
+    end
+    cfg_rescan = 1;
+  endtask
+
+  // Narrow eyes and bits without any eye, each with any coarse step
+  task automatic config_rescan_mixed();
+    cfg_unit_en = random_unit_en();
+    cfg_step = pick(2, TAPS_PER_UI);
+    cfg_min_run = pick(1, cfg_step);
+    cfg_passes = odd_passes();
+    cfg_range_start = pick(0, 4 * TAPS_PER_UI);
+    cfg_points = pick(4, 24);
+    fit_points();
+    noise_width = 0;
+    place_windows(30, 50, 0, 0);
+    add_twins(10);
+    cfg_rescan = 1;
+  endtask
+
+  // Eyes narrower than S across a UI boundary
+  task automatic config_rescan_straddle();
+    cfg_unit_en = random_unit_en();
+    cfg_step = pick(2, TAPS_PER_UI);
+    cfg_min_run = pick(1, cfg_step / 2 + 1);
+    cfg_passes = odd_passes();
+    cfg_range_start = pick(0, 4 * TAPS_PER_UI);
+    cfg_points = pick(4, 24);
+    fit_points();
+    noise_width = 0;
+    place_windows(10, 0, 0, 0);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      int boundary;
+      int scan_hi;
+      if (win_kind[u] == WIN_NONE) continue;
+      scan_hi = cfg_range_start + (cfg_points - 1) * cfg_step;
+      boundary = ((pick(cfg_range_start + cfg_step, max2(cfg_range_start + cfg_step, scan_hi)) +
+                   TAPS_PER_UI - 1) / TAPS_PER_UI) * TAPS_PER_UI;
+      win_kind[u] = WIN_STRADDLE;
+      win_lo[u] = boundary - pick(1, max2(1, cfg_step - 1));
+      win_hi[u] = win_lo[u] + pick(max2(0, cfg_min_run - 1), cfg_step - 1);
+    end
+    cfg_rescan = 1;
+  endtask
+
+  // Noisy passes around narrow and random eyes
+  task automatic config_rescan_noise();
+    cfg_unit_en = random_unit_en();
+    cfg_step = pick(4, TAPS_PER_UI / 2);
+    cfg_min_run = pick(1, cfg_step);
+    cfg_passes = (pick(0, 2) == 0) ? 1 : 2 * pick(1, 3) + 1;
+    cfg_range_start = pick(0, 4 * TAPS_PER_UI);
+    cfg_points = pick(4, 20);
+    fit_points();
+    noise_width = pick(1, 3);
+    place_windows(15, 45, 15, 15);
+    add_twins(15);
+    cfg_rescan = 1;
+  endtask
+
+  task automatic config_rescan_random();
+    case (pick(
+        0, 4
+    ))
+      0: config_rescan_narrow(pick(0, 7));
+      1: config_rescan_mixed();
+      2: config_rescan_straddle();
+      3: config_rescan_noise();
+      default: begin
+        config_random();
+        cfg_rescan = 1;
+      end
+    endcase
+  endtask
+
   task automatic config_random();
     case (pick(
         0, 6
@@ -486,8 +686,31 @@ module mrw_eye_tb;
 
   task automatic check_result();
     int exp_center[32];
+    int exp_left[32];
+    int exp_right[32];
     int exp_found;
     exp_found = mrw_model_eye_result(exp_center);
+    if (mrw_model_eye_edges(exp_left, exp_right) != exp_found)
+      report_error("model: found masks of the result and the edges differ");
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      int want_left;
+      int want_right;
+      want_left  = exp_found[u] ? exp_left[u] : 0;
+      want_right = exp_found[u] ? exp_right[u] : 0;
+      if ($isunknown(eye_seq_left[u]) || $isunknown(eye_seq_right[u]) ||
+          int'(eye_seq_left[u]) != want_left || int'(eye_seq_right[u]) != want_right)
+        report_error($sformatf(
+                     "unit %0d edges 0x%04h..0x%04h expected 0x%04h..0x%04h (window %0d..%0d)",
+                     u,
+                     eye_seq_left[u],
+                     eye_seq_right[u],
+                     want_left,
+                     want_right,
+                     win_lo[u],
+                     win_hi[u]
+                     ));
+    end
+
     if ($isunknown(eye_seq_found) || int'(eye_seq_found) != exp_found) begin
       report_error($sformatf("found 0x%04h expected 0x%04h", eye_seq_found, exp_found));
       show_search();
@@ -521,9 +744,9 @@ module mrw_eye_tb;
   endtask
 
   task automatic show_search();
-    $display("search %0d: unit_en 0x%04h R0 %0d S %0d N %0d F %0d P %0d noise %0d", searches,
-             cfg_unit_en, cfg_range_start, cfg_step, cfg_points, cfg_min_run, cfg_passes,
-             noise_width);
+    $display("search %0d: unit_en 0x%04h R0 %0d S %0d N %0d F %0d P %0d noise %0d rescan %0d",
+             searches, cfg_unit_en, cfg_range_start, cfg_step, cfg_points, cfg_min_run,
+             cfg_passes, noise_width, cfg_rescan);
     for (int u = 0; u < NUM_UNITS; u++)
       if (cfg_unit_en[u])
         $display(
@@ -560,11 +783,15 @@ module mrw_eye_tb;
   endtask
 
   task automatic drive_idle();
-    seq_eye_clear      = 1'b0;
-    seq_eye_start      = 1'b0;
-    seq_eye_probe_ack  = 1'b0;
-    seq_eye_pass_valid = 1'b0;
-    seq_eye_pass       = '0;
+    seq_eye_clear       = 1'b0;
+    seq_eye_start       = 1'b0;
+    seq_eye_probe_ack   = 1'b0;
+    seq_eye_pass_valid  = 1'b0;
+    seq_eye_pass        = '0;
+    seq_vref_clear      = 1'b0;
+    seq_vref_start      = 1'b0;
+    seq_vref_point_ack  = 1'b0;
+    vref_ack_with_start = 1'b0;
   endtask
 
   task automatic abort_search(bit by_reset);
@@ -602,8 +829,10 @@ module mrw_eye_tb;
     string why;
 
     searches++;
-    mrw_model_eye_begin(NUM_UNITS, cfg_unit_en, split_word(cfg_range_start), cfg_step, cfg_points,
-                        cfg_min_run, cfg_passes);
+    search_ok = 1'b0;
+    if (cfg_rescan != 0) rescan_searches++;
+    mrw_model_eye_begin_rescan(NUM_UNITS, cfg_unit_en, split_word(cfg_range_start), cfg_step,
+                               cfg_points, cfg_min_run, cfg_passes, cfg_rescan);
 
     seq_eye_unit_en     = NUM_UNITS'(cfg_unit_en);
     seq_eye_range_start = delay_t'(split_word(cfg_range_start));
@@ -611,9 +840,14 @@ module mrw_eye_tb;
     seq_eye_min_run     = 8'(cfg_min_run);
     seq_eye_points      = 8'(cfg_points);
     seq_eye_passes      = 3'(cfg_passes);
+    seq_eye_rescan      = cfg_rescan != 0;
     seq_eye_start       = 1'b1;
+    seq_vref_point_ack  = vref_ack_with_start;
     tick();
-    seq_eye_start = 1'b0;
+    seq_eye_start      = 1'b0;
+    seq_vref_point_ack = 1'b0;
+    vref_ack_with_start = 1'b0;
+    seq_eye_rescan     = 1'($urandom);
 
     probe = 0;
     forever begin
@@ -634,17 +868,23 @@ module mrw_eye_tb;
           return;
         end
         check_result();
+        search_ok = 1'b1;
         // Results hold after done, and done is a pulse
         for (int i = pick(1, 6); i > 0; i--) begin
           int found_before;
           delay_t [NUM_UNITS-1:0] center_before;
+          delay_t [NUM_UNITS-1:0] left_before;
+          delay_t [NUM_UNITS-1:0] right_before;
           found_before  = int'(eye_seq_found);
           center_before = eye_seq_center;
+          left_before   = eye_seq_left;
+          right_before  = eye_seq_right;
           tick();
           if (eye_seq_done !== 1'b0) report_error("done longer than one cycle");
           if (eye_seq_probe_valid !== 1'b0) report_error("probe offered after done");
-          if (int'(eye_seq_found) != found_before || eye_seq_center !== center_before)
-            report_error("found or centre changed after done");
+          if (int'(eye_seq_found) != found_before || eye_seq_center !== center_before ||
+              eye_seq_left !== left_before || eye_seq_right !== right_before)
+            report_error("found, centre or edges changed after done");
         end
         return;
       end
@@ -662,6 +902,7 @@ module mrw_eye_tb;
         return;
       end
       probes_checked++;
+      if (mrw_model_eye_pass_index() > 0) rescan_probes++;
       if (verbose)
         $display(
             "probe %0d: uniform %0b mask 0x%04h pos[0] 0x%04h pos[lowest] 0x%04h",
@@ -717,6 +958,357 @@ module mrw_eye_tb;
       end
       seq_eye_pass = '0;
       probe++;
+    end
+  endtask
+
+
+  // -------------------------------------------------------------------
+  // VREF GRID
+  // -------------------------------------------------------------------
+  localparam int GRID_BASIC = 0;
+  localparam int GRID_REPEAT = 1;
+  localparam int GRID_FINE = 2;
+  localparam int GRID_TIES = 3;
+  localparam int GRID_CLAMP = 4;
+
+  function automatic int abs_diff(int a, int b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  // Pass windows of every unit at the codes its lane sees now
+  task automatic place_vref_windows();
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      int lane;
+      int width;
+      lane  = u / 8;
+      width = unit_width[u] - lane_slope[lane] * abs_diff(lane_code[grid_per_lane ? lane : 0],
+                                                           lane_opt[lane]);
+      twin_lo[u] = 1;
+      twin_hi[u] = 0;
+      if (width <= 0) begin
+        win_kind[u] = WIN_NONE;
+        win_lo[u] = 1;
+        win_hi[u] = 0;
+      end else begin
+        win_kind[u] = WIN_WIDE;
+        win_lo[u] = unit_mid[u] - width / 2;
+        win_hi[u] = win_lo[u] + width - 1;
+      end
+    end
+  endtask
+
+  // The 1D settings of the grid points and a channel for one grid of the given kind
+  task automatic config_grid(int kind);
+    int steps[3];
+    int reach;
+    steps = '{4, 8, min2(16, TAPS_PER_UI)};
+    cfg_unit_en = (1 << NUM_UNITS) - 1;
+    cfg_step = steps[pick(0, 2)];
+    cfg_min_run = pick(1, 3);
+    cfg_passes = odd_passes();
+    cfg_range_start = pick(0, 2 * TAPS_PER_UI);
+    cfg_points = pick(16, 30);
+    cfg_rescan = 0;
+    if (kind == GRID_REPEAT) begin
+      cfg_step = 16;
+      cfg_min_run = pick(1, 2);
+      cfg_points = pick(8, 16);
+    end
+    fit_points();
+    noise_width = 0;
+    grid_per_lane = pick(0, 1);
+    grid_start = pick(0, 60);
+    grid_step = pick(1, 20);
+    grid_count = pick(1, 10);
+    for (int g = 0; g < 4; g++) begin
+      grid_dflt[g] = pick(0, 127);
+      lane_code[g] = grid_dflt[g];
+      lane_opt[g] = pick(0, 127);
+      lane_slope[g] = pick(0, 4);
+    end
+
+    // eyes inside the scanned range, wide enough to survive a few codes off the optimum
+    reach = cfg_range_start + (cfg_points - 1) * cfg_step;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      unit_width[u] = pick(2 * cfg_step, 6 * cfg_step);
+      unit_mid[u] = pick(cfg_range_start + unit_width[u] / 2 + cfg_step,
+                         max2(cfg_range_start + unit_width[u] / 2 + cfg_step,
+                              reach - unit_width[u] / 2 - cfg_step));
+    end
+
+    case (kind)
+      // Lane 0 (or the channel) has eyes between two coarse points at S, found only at S / 2;
+      // lane 1 sometimes has no eye at any code.
+      GRID_REPEAT: begin
+        int first_k;
+        first_k = pick(1, cfg_points - 3);
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          if (u / 8 == 0 || grid_per_lane == 0) begin
+            unit_width[u] = pick(6, 11);
+            unit_mid[u] = cfg_range_start + first_k * cfg_step + 3 + unit_width[u] / 2;
+          end else if (pick(0, 1) == 1) begin
+            unit_width[u] = 0;
+          end
+        end
+        for (int g = 0; g < 4; g++) lane_slope[g] = pick(0, 1);
+      end
+      // Coarse Vref steps of 8 or more with the optimum between two coarse codes
+      GRID_FINE: begin
+        grid_step = pick(8, 20);
+        grid_count = pick(3, 6);
+        for (int g = 0; g < 4; g++) begin
+          lane_opt[g] = grid_start + pick(0, grid_count - 2) * grid_step + pick(1, grid_step - 1);
+          lane_slope[g] = pick(1, 3);
+        end
+      end
+      // Flat lanes and optima halfway between coarse codes give equal scores
+      GRID_TIES: begin
+        grid_step = 2 * pick(2, 8);
+        for (int g = 0; g < 4; g++) begin
+          if (pick(0, 1) == 1) lane_slope[g] = 0;
+          else lane_opt[g] = grid_start + pick(0, grid_count - 1) * grid_step + grid_step / 2;
+        end
+      end
+      // Codes past 127 on the coarse grid, and fine points below 0 or above 127
+      GRID_CLAMP: begin
+        if (pick(0, 1) == 1) begin
+          grid_start = pick(96, 127);
+          grid_step = pick(8, 40);
+          grid_count = pick(3, 8);
+          for (int g = 0; g < 4; g++) lane_opt[g] = pick(120, 127);
+        end else begin
+          grid_start = pick(0, 3);
+          grid_step = pick(8, 24);
+          grid_count = pick(2, 5);
+          for (int g = 0; g < 4; g++) lane_opt[g] = pick(0, 2);
+        end
+        for (int g = 0; g < 4; g++) lane_slope[g] = pick(1, 2);
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  task automatic check_vref_idle(string where);
+    if (vref_seq_point_valid !== 1'b0 || vref_seq_done !== 1'b0)
+      report_error($sformatf(
+                   "%s: Vref point_valid %b done %b while idle",
+                   where,
+                   vref_seq_point_valid,
+                   vref_seq_done
+                   ));
+    if ($isunknown(vref_seq_signature)) report_error($sformatf("%s: Vref signature unknown", where));
+  endtask
+
+  task automatic show_grid();
+    $display("grid %0d: per_lane %0d start %0d step %0d points %0d dflt %0d %0d", grids,
+             grid_per_lane, grid_start, grid_step, grid_count, grid_dflt[0], grid_dflt[1]);
+    for (int g = 0; g < LANES; g++)
+      $display("  lane %0d optimum %0d slope %0d", g, lane_opt[g], lane_slope[g]);
+  endtask
+
+  // Compare the point on offer with the model; returns 0 on a mismatch
+  function automatic bit point_matches(int exp_code[4], int exp_mask, int exp_uniform,
+                                       int exp_unit_en, int exp_halve, output string why);
+    why = "";
+    if ($isunknown(
+            {vref_seq_group_mask, vref_seq_uniform, vref_seq_unit_en, vref_seq_halve, vref_seq_code}
+        )) begin
+      why = "unknown outputs";
+      return 1'b0;
+    end
+    if (int'(vref_seq_group_mask) != exp_mask) begin
+      why = $sformatf("group mask 0x%0h expected 0x%0h", vref_seq_group_mask, exp_mask);
+      return 1'b0;
+    end
+    if (int'(vref_seq_uniform) != exp_uniform) begin
+      why = $sformatf("uniform %0b expected %0d", vref_seq_uniform, exp_uniform);
+      return 1'b0;
+    end
+    if (int'(vref_seq_unit_en) != exp_unit_en) begin
+      why = $sformatf("unit_en 0x%04h expected 0x%04h", vref_seq_unit_en, exp_unit_en);
+      return 1'b0;
+    end
+    if (int'(vref_seq_halve) != exp_halve) begin
+      why = $sformatf("halve %0b expected %0d", vref_seq_halve, exp_halve);
+      return 1'b0;
+    end
+    for (int g = 0; g < LANES; g++) begin
+      if (exp_mask[g] && int'(vref_seq_code[g]) != exp_code[g]) begin
+        why = $sformatf("group %0d code %0d expected %0d", g, vref_seq_code[g], exp_code[g]);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic abort_grid();
+    aborts++;
+    drive_idle();
+    seq_eye_clear  = 1'b1;
+    seq_vref_clear = 1'b1;
+    tick();
+    seq_eye_clear  = 1'b0;
+    seq_vref_clear = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      tick();
+      check_idle_outputs("after clear");
+      check_vref_idle("after clear");
+    end
+  endtask
+
+  // One 2D grid driven through both units, then the final search with rescans at the chosen
+  // codes. abort_point: grid point at which both units are cleared, -1 for none.
+  task automatic run_grid(int abort_point);
+    int exp_code[4];
+    int exp_mask;
+    int exp_uniform;
+    int exp_unit_en;
+    int exp_halve;
+    int exp_found;
+    int step;
+    int points;
+    int point;
+    int waited;
+    bit more;
+    string why;
+
+    grids++;
+    step   = cfg_step;
+    points = cfg_points;
+    mrw_model_vref_begin(LANES, grid_per_lane, grid_start, grid_step, grid_count, grid_dflt);
+    seq_vref_grid.start  = 7'(grid_start);
+    seq_vref_grid.step   = 7'(grid_step);
+    seq_vref_grid.points = 4'(grid_count);
+    seq_vref_per_lane    = grid_per_lane != 0;
+    for (int g = 0; g < LANES; g++) seq_vref_dflt[g] = (grid_per_lane != 0 || g == 0) ?
+          7'(grid_dflt[g]) : 7'($urandom);
+    seq_vref_start = 1'b1;
+    tick();
+    seq_vref_start = 1'b0;
+    seq_vref_grid  = vref_grid_t'($urandom);
+    seq_vref_dflt  = '0;
+
+    point = 0;
+    forever begin
+      waited = 0;
+      while (vref_seq_point_valid !== 1'b1 && vref_seq_done !== 1'b1) begin
+        if ($isunknown({vref_seq_point_valid, vref_seq_done}) || waited == PROBE_WAIT_LIMIT) begin
+          report_error("cycle watchdog: no Vref point or done");
+          abort_grid();
+          return;
+        end
+        tick();
+        waited++;
+      end
+
+      more = mrw_model_vref_next(exp_code, exp_mask, exp_uniform, exp_unit_en, exp_halve) != 0;
+
+      if (vref_seq_done === 1'b1) begin
+        int chosen[4];
+        if (vref_seq_point_valid !== 1'b0) report_error("Vref point_valid high with done");
+        if (more) begin
+          report_error($sformatf("Vref done after %0d points, the model expects more", point));
+          show_grid();
+          abort_grid();
+          return;
+        end
+        exp_found = mrw_model_vref_result(exp_code);
+        for (int g = 0; g < LANES; g++)
+          if ((grid_per_lane != 0 || g == 0) && !exp_found[g]) default_groups++;
+        if ($isunknown(vref_seq_found) || int'(vref_seq_found) != exp_found)
+          report_error($sformatf("Vref found 0x%0h expected 0x%0h", vref_seq_found, exp_found));
+        for (int g = 0; g < LANES; g++) begin
+          if (grid_per_lane == 0 && g > 0) continue;
+          if (int'(vref_seq_code[g]) != exp_code[g]) begin
+            report_error($sformatf("group %0d chosen code %0d expected %0d", g, vref_seq_code[g],
+                                   exp_code[g]));
+            show_grid();
+          end
+          chosen[g] = exp_code[g];
+        end
+        for (int i = pick(1, 4); i > 0; i--) begin
+          logic [LANES-1:0][6:0] code_before;
+          code_before = vref_seq_code;
+          tick();
+          if (vref_seq_done !== 1'b0) report_error("Vref done longer than one cycle");
+          if (vref_seq_point_valid !== 1'b0) report_error("Vref point offered after done");
+          if (vref_seq_code !== code_before) report_error("chosen codes changed after done");
+        end
+
+        // Final search of the step at the chosen codes, with rescans and the step's S and N
+        for (int g = 0; g < LANES; g++) lane_code[g] = chosen[grid_per_lane ? g : 0];
+        place_vref_windows();
+        cfg_unit_en = (1 << NUM_UNITS) - 1;
+        cfg_step = step;
+        cfg_points = points;
+        cfg_rescan = 1;
+        run_search(-1, 0, 1'b0);
+        cfg_rescan = 0;
+        return;
+      end
+
+      if (!more) begin
+        report_error($sformatf("Vref point %0d offered, the model expects done", point));
+        show_grid();
+        abort_grid();
+        return;
+      end
+      if (!point_matches(exp_code, exp_mask, exp_uniform, exp_unit_en, exp_halve, why)) begin
+        report_error($sformatf("grid %0d point %0d: %s", grids, point, why));
+        show_grid();
+        abort_grid();
+        return;
+      end
+      grid_points++;
+      if (exp_halve != 0) halve_points++;
+      if (exp_uniform == 0) split_points++;
+      for (int g = 0; g < LANES; g++)
+        if (exp_mask[g] && (exp_code[g] == 0 || exp_code[g] == 127)) begin
+          end_points++;
+          break;
+        end
+
+      if (point == abort_point) begin
+        repeat (pick(0, 3)) tick();
+        abort_grid();
+        return;
+      end
+
+      // Set the Vrefs; a uniform point is one channel-wide write
+      for (int g = 0; g < LANES; g++) begin
+        if (exp_uniform != 0) lane_code[g] = int'(vref_seq_code[0]);
+        else if (exp_mask[g]) lane_code[g] = int'(vref_seq_code[g]);
+      end
+      for (int i = pick(0, 4); i > 0; i--) begin
+        tick();
+        if (vref_seq_point_valid !== 1'b1 ||
+            !point_matches(exp_code, exp_mask, exp_uniform, exp_unit_en, exp_halve, why))
+          report_error($sformatf("Vref point %0d changed before its ack %s", point, why));
+      end
+
+      // The point's search, acknowledged in the cycle it starts
+      place_vref_windows();
+      cfg_unit_en = int'(vref_seq_unit_en);
+      cfg_step = exp_halve ? max2(1, step / 2) : step;
+      cfg_points = exp_halve ? min2(2 * points - 1, 255) : points;
+      cfg_rescan = 0;
+      vref_ack_with_start = 1'b1;
+      run_search(-1, 0, 1'b0);
+      if (vref_seq_point_valid !== 1'b0) report_error("Vref point_valid still high after the ack");
+      if (!search_ok) begin
+        show_grid();
+        abort_grid();
+        return;
+      end
+      begin
+        int left[32];
+        int right[32];
+        int found;
+        found = mrw_model_eye_edges(left, right);
+        mrw_model_vref_point(found, left, right);
+      end
+      point++;
     end
   endtask
 
@@ -792,6 +1384,79 @@ module mrw_eye_tb;
           run_search(-1, 0, 1'b0);
         end
       end
+      // Rescans: narrow eyes at every alignment, no eye, straddles, noise
+      "eye_rescan_narrow": begin
+        min_rescan_probes = 1;
+        for (int i = 0; i < count; i++) begin
+          config_rescan_narrow(i % 8);
+          run_search(-1, 0, 1'b0);
+        end
+      end
+      "eye_rescan_mixed": begin
+        min_rescan_probes = 1;
+        for (int i = 0; i < count; i++) begin
+          config_rescan_mixed();
+          run_search(-1, 0, 1'b0);
+        end
+      end
+      "eye_rescan_straddle": begin
+        min_rescan_probes = 1;
+        for (int i = 0; i < count; i++) begin
+          config_rescan_straddle();
+          run_search(-1, 0, 1'b0);
+        end
+      end
+      "eye_rescan_noise": begin
+        min_rescan_probes = 1;
+        for (int i = 0; i < count; i++) begin
+          config_rescan_noise();
+          run_search(-1, 0, 1'b0);
+        end
+      end
+      "eye_rescan_random": begin
+        min_rescan_probes = 1;
+        for (int i = 0; i < 2 * count; i++) begin
+          config_rescan_random();
+          if (i % 4 == 3) run_search(pick(0, 40), pick(0, cfg_passes), pick(0, 1) == 1);
+          else run_search(-1, 0, 1'b0);
+        end
+      end
+      // Vref grid driven together with the eye search
+      "vref_grid", "vref_repeat", "vref_fine", "vref_ties", "vref_clamp": begin
+        int kind;
+        case (test_name)
+          "vref_repeat": kind = GRID_REPEAT;
+          "vref_fine": kind = GRID_FINE;
+          "vref_ties": kind = GRID_TIES;
+          "vref_clamp": kind = GRID_CLAMP;
+          default: kind = GRID_BASIC;
+        endcase
+        min_grid_points = 1;
+        if (kind == GRID_REPEAT) min_halve_points = 1;
+        if (kind == GRID_FINE) min_split_points = 1;
+        if (kind == GRID_CLAMP) min_end_points = 1;
+        for (int i = 0; i < count / 2; i++) begin
+          config_grid(kind);
+          if (i % 2 == 0) grid_per_lane = 1;
+          else grid_per_lane = 0;
+          run_grid(-1);
+        end
+      end
+      "vref_one_group": begin
+        min_grid_points = 1;
+        for (int i = 0; i < count / 2; i++) begin
+          config_grid(pick(0, 4));
+          grid_per_lane = 0;
+          run_grid(-1);
+        end
+      end
+      "vref_clear": begin
+        min_grid_points = 1;
+        for (int i = 0; i < count / 2; i++) begin
+          config_grid(pick(0, 4));
+          run_grid((i % 2 == 0) ? pick(0, 8) : -1);
+        end
+      end
       default: report_error($sformatf("unknown test '%s'", test_name));
     endcase
   endtask
@@ -803,6 +1468,20 @@ module mrw_eye_tb;
     probes_checked = 0;
     units_found = 0;
     aborts = 0;
+    rescan_searches = 0;
+    rescan_probes = 0;
+    grids = 0;
+    grid_points = 0;
+    min_rescan_probes = 0;
+    min_grid_points = 0;
+    min_halve_points = 0;
+    min_split_points = 0;
+    min_end_points = 0;
+    halve_points = 0;
+    split_points = 0;
+    end_points = 0;
+    default_groups = 0;
+    cfg_rescan = 0;
     center_err_sum = 0.0;
     center_err_max = 0.0;
     center_err_count = 0;
@@ -822,12 +1501,17 @@ module mrw_eye_tb;
     seq_eye_min_run     = '0;
     seq_eye_points      = '0;
     seq_eye_passes      = 3'd1;
+    seq_eye_rescan      = 1'b0;
+    seq_vref_grid       = '0;
+    seq_vref_per_lane   = 1'b0;
+    seq_vref_dflt       = '0;
     rst_n               = 1'b0;
     repeat (3) tick();
     rst_n = 1'b1;
     for (int i = 0; i < 3; i++) begin
       tick();
       check_idle_outputs("after reset");
+      check_vref_idle("after reset");
       if ($isunknown(eye_seq_signature)) report_error("signature unknown after reset");
     end
 

@@ -1,0 +1,455 @@
+// Per-unit datapath of the eye search: pass counts, votes, runs, edges and centres.
+module mrw_eye_units
+  import mrw_pkg::*;
+#(
+    parameter int unsigned NUM_UNITS   = 16,
+    parameter int unsigned TAPS_PER_UI = 64
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  eye_op_e                ctrl_unit_op,
+    input  logic   [NUM_UNITS-1:0] ctrl_unit_pass_units,
+    input  delay_t                 ctrl_unit_coarse_pos,
+    input  eye_pos_t               ctrl_unit_distance,
+    input  logic   [          8:0] ctrl_unit_min_len,
+    input  logic   [          7:0] ctrl_unit_window,
+    input  logic   [          2:0] ctrl_unit_threshold,
+    input  logic   [NUM_UNITS-1:0] seq_eye_pass,
+    output logic   [NUM_UNITS-1:0] unit_ctrl_found,
+    output logic                   unit_ctrl_hit,
+    output logic                   unit_ctrl_mask_empty,
+    output logic   [NUM_UNITS-1:0] unit_probe_mask,
+    output delay_t [NUM_UNITS-1:0] unit_work_pos,
+    output delay_t [NUM_UNITS-1:0] unit_center,
+    output delay_t [NUM_UNITS-1:0] unit_low,
+    output delay_t [NUM_UNITS-1:0] unit_high,
+    output logic   [         15:0] unit_signature
+);
+
+  // ---------------------------------------------------------------------
+  // WIDTHS AND TYPES
+  // ---------------------------------------------------------------------
+  localparam int unsigned FIELD_W = EYE_FIELD_W;
+  localparam int unsigned RUN_W = 8;
+  localparam int unsigned MIN_LEN_W = 9;
+  localparam int unsigned COUNT_W = 3;
+  localparam int unsigned SIG_W = 16;
+  localparam int unsigned DELAY_W = $bits(delay_t);
+  localparam int unsigned BYTE_W = DELAY_W / 2;
+
+  localparam logic [FIELD_W-1:0] TAPS = FIELD_W'(TAPS_PER_UI);
+  localparam logic [FIELD_W-1:0] LAST_TAP = FIELD_W'(TAPS_PER_UI - 1);
+  localparam logic [RUN_W-1:0] RUN_MAX = '1;
+
+  localparam int unsigned UNIT_STATE_W = 4 + COUNT_W + 2 * RUN_W + 4 * DELAY_W + 2 * FIELD_W;
+  localparam int unsigned STATE_W = NUM_UNITS * UNIT_STATE_W;
+  localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
+
+  function automatic eye_pos_t widen(input delay_t pos);
+    eye_pos_t wide;
+    wide.ui  = FIELD_W'(pos.ui);
+    wide.tap = FIELD_W'(pos.tap);
+    return wide;
+  endfunction
+
+  function automatic delay_t narrow(input eye_pos_t pos);
+    delay_t short_pos;
+    short_pos.ui  = pos.ui[BYTE_W-1:0];
+    short_pos.tap = pos.tap[BYTE_W-1:0];
+    return short_pos;
+  endfunction
+
+  function automatic eye_pos_t increment(input eye_pos_t pos);
+    eye_pos_t next_pos;
+    if (pos.tap == LAST_TAP) begin
+      next_pos.ui  = pos.ui + FIELD_W'(1);
+      next_pos.tap = '0;
+    end else begin
+      next_pos.ui  = pos.ui;
+      next_pos.tap = pos.tap + FIELD_W'(1);
+    end
+    return next_pos;
+  endfunction
+
+  // Fold a tap sum in [0, 2T) back below T
+  function automatic eye_pos_t carry_fix(input eye_pos_t pos);
+    eye_pos_t next_pos;
+    logic [FIELD_W-1:0] over;
+    over = pos.tap - TAPS;
+    next_pos = pos;
+    if (!over[FIELD_W-1]) begin
+      next_pos.ui  = pos.ui + FIELD_W'(1);
+      next_pos.tap = over;
+    end
+    return next_pos;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------
+  logic [NUM_UNITS-1:0] probe_mask_q, probe_mask_d;
+  logic [NUM_UNITS-1:0] vote_q, vote_d;
+  logic [NUM_UNITS-1:0][COUNT_W-1:0] count_q, count_d;
+  logic [NUM_UNITS-1:0][RUN_W-1:0] run_len_q, run_len_d;
+  delay_t [NUM_UNITS-1:0] run_start_q, run_start_d;
+  logic [NUM_UNITS-1:0][RUN_W-1:0] best_len_q, best_len_d;  // non-zero: found in this pass
+  delay_t [NUM_UNITS-1:0] best_lo_q, best_lo_d;  // c_k1, then the left edge
+  delay_t [NUM_UNITS-1:0] best_hi_q, best_hi_d;  // c_k2, then the right edge
+  logic [NUM_UNITS-1:0] found_q, found_d;  // found in any pass
+  logic [NUM_UNITS-1:0] edge_hit_q, edge_hit_d;
+  eye_pos_t [NUM_UNITS-1:0] work_q, work_d;
+  delay_t [NUM_UNITS-1:0] center_q, center_d;
+
+  logic probe_we;
+  logic count_we;
+  logic vote_we;
+  logic [NUM_UNITS-1:0] unit_we;
+  logic [NUM_UNITS-1:0] work_we;
+  logic [NUM_UNITS-1:0] center_we;
+  logic [NUM_UNITS-1:0] hit;
+  logic [NUM_UNITS-1:0] fine_mask;
+  logic restart;
+  logic coarse_op;
+
+  assign restart = ctrl_unit_op == EOP_RESTART;
+  assign coarse_op = ctrl_unit_op == EOP_COARSE_RUN;
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      hit[u]       = best_len_q[u] != '0;
+      fine_mask[u] = hit[u] && !work_q[u].ui[FIELD_W-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // PROBE MASK, PASS COUNTS AND VOTES
+  // ---------------------------------------------------------------------
+  assign probe_we = restart || ctrl_unit_op == EOP_PASS || ctrl_unit_op == EOP_COARSE_MASK ||
+      ctrl_unit_op == EOP_FINE_MASK;
+  assign count_we = probe_we || ctrl_unit_op == EOP_COUNT;
+  assign vote_we = restart || ctrl_unit_op == EOP_PASS || ctrl_unit_op == EOP_VOTE;
+
+  always_comb begin
+    probe_mask_d = '0;
+    count_d      = count_q;
+    vote_d       = '0;
+
+    if (ctrl_unit_op == EOP_COARSE_MASK) begin
+      probe_mask_d = ctrl_unit_pass_units;
+    end else if (ctrl_unit_op == EOP_FINE_MASK) begin
+      probe_mask_d = fine_mask;
+    end
+
+    if (probe_we) begin
+      count_d = '0;
+    end else if (ctrl_unit_op == EOP_COUNT) begin
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        if (seq_eye_pass[u] && probe_mask_q[u]) begin
+          count_d[u] = count_q[u] + COUNT_W'(1);
+        end
+      end
+    end
+
+    if (ctrl_unit_op == EOP_VOTE) begin
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        vote_d[u] = probe_mask_q[u] && (count_q[u] >= ctrl_unit_threshold);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_mask_q <= '0;
+    end else if (probe_we) begin
+      probe_mask_q <= probe_mask_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (count_we) begin
+      count_q <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_q <= '0;
+    end else if (vote_we) begin
+      vote_q <= vote_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // RUN TRACKING AND EDGES
+  // ---------------------------------------------------------------------
+  // Coarse: the current run replaces the best one as soon as it qualifies
+  // and is strictly longer, so a tie keeps the lower k1.
+  // Fine: a run of the window length sets the left edge once (lowest start)
+  // and the right edge every time (highest end).
+  // A rescan pass clears the runs of every unit but keeps the edges and the
+  // found flags, so a unit found in an earlier pass is never touched again:
+  // its votes are 0 and its run length stays 0.
+  always_comb begin
+    run_len_d   = run_len_q;
+    run_start_d = run_start_q;
+    best_len_d  = best_len_q;
+    best_lo_d   = best_lo_q;
+    best_hi_d   = best_hi_q;
+    found_d     = found_q;
+    edge_hit_d  = edge_hit_q;
+    unit_we     = '0;
+
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      logic   [RUN_W-1:0] run_next;
+      delay_t             here;
+      delay_t             start_sel;
+
+      here      = coarse_op ? ctrl_unit_coarse_pos : narrow(work_q[u]);
+      run_next  = (run_len_q[u] == RUN_MAX) ? RUN_MAX : run_len_q[u] + RUN_W'(1);
+      start_sel = (run_len_q[u] == '0) ? here : run_start_q[u];
+
+      unique case (ctrl_unit_op)
+        EOP_RESTART: begin
+          unit_we[u]     = 1'b1;
+          run_len_d[u]   = '0;
+          run_start_d[u] = '0;
+          best_len_d[u]  = '0;
+          best_lo_d[u]   = '0;
+          best_hi_d[u]   = '0;
+          found_d[u]     = 1'b0;
+          edge_hit_d[u]  = 1'b0;
+        end
+
+        EOP_PASS: begin
+          unit_we[u]     = 1'b1;
+          run_len_d[u]   = '0;
+          run_start_d[u] = '0;
+          best_len_d[u]  = '0;
+          edge_hit_d[u]  = 1'b0;
+        end
+
+        EOP_COARSE_RUN: begin
+          unit_we[u] = 1'b1;
+          if (vote_q[u]) begin
+            run_len_d[u]   = run_next;
+            run_start_d[u] = start_sel;
+            if (MIN_LEN_W'(run_next) >= ctrl_unit_min_len && run_next > best_len_q[u]) begin
+              best_len_d[u] = run_next;
+              best_lo_d[u]  = start_sel;
+              best_hi_d[u]  = here;
+            end
+          end else begin
+            run_len_d[u] = '0;
+          end
+        end
+
+        EOP_COARSE_END: begin
+          unit_we[u] = 1'b1;
+          found_d[u] = found_q[u] || hit[u];
+        end
+
+        EOP_LEFT_LOAD, EOP_RIGHT_LOAD: begin
+          unit_we[u]    = 1'b1;
+          run_len_d[u]  = '0;
+          edge_hit_d[u] = 1'b0;
+        end
+
+        EOP_LEFT_EDGE, EOP_RIGHT_EDGE: begin
+          if (hit[u]) begin
+            unit_we[u] = 1'b1;
+            if (vote_q[u]) begin
+              run_len_d[u]   = run_next;
+              run_start_d[u] = start_sel;
+              if (run_next >= ctrl_unit_window) begin
+                if (ctrl_unit_op == EOP_LEFT_EDGE) begin
+                  if (!edge_hit_q[u]) begin
+                    best_lo_d[u]  = start_sel;
+                    edge_hit_d[u] = 1'b1;
+                  end
+                end else begin
+                  best_hi_d[u] = here;
+                end
+              end
+            end else begin
+              run_len_d[u] = '0;
+            end
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_len_q   <= '0;
+      run_start_q <= '0;
+      best_len_q  <= '0;
+      best_lo_q   <= '0;
+      best_hi_q   <= '0;
+      found_q     <= '0;
+      edge_hit_q  <= '0;
+    end else begin
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        if (unit_we[u]) begin
+          run_len_q[u]   <= run_len_d[u];
+          run_start_q[u] <= run_start_d[u];
+          best_len_q[u]  <= best_len_d[u];
+          best_lo_q[u]   <= best_lo_d[u];
+          best_hi_q[u]   <= best_hi_d[u];
+          found_q[u]     <= found_d[u];
+          edge_hit_q[u]  <= edge_hit_d[u];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // FINE POSITIONS AND CENTRE
+  // ---------------------------------------------------------------------
+  // Scan start is (edge + 1) - D with D = S on the left and F on the right,
+  // in split form: STEP adds 1, SUB takes the fields apart, BORROW adds T
+  // back to a negative tap. A negative ui marks a position below 0.
+  // Centre: SUM adds the fields, CARRY folds the tap, HALVE takes
+  // {ui >> 1, (tap + (ui[0] ? T : 0)) >> 1}, which stays below T.
+  always_comb begin
+    work_d    = work_q;
+    center_d  = center_q;
+    work_we   = '0;
+    center_we = '0;
+
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      logic [FIELD_W-1:0] half_base;
+      half_base = work_q[u].tap + (work_q[u].ui[0] ? TAPS : '0);
+
+      unique case (ctrl_unit_op)
+        EOP_RESTART: begin
+          work_we[u]   = 1'b1;
+          center_we[u] = 1'b1;
+          work_d[u]    = '0;
+          center_d[u]  = '0;
+        end
+
+        EOP_LEFT_LOAD: begin
+          work_we[u] = 1'b1;
+          work_d[u]  = widen(best_lo_q[u]);
+        end
+
+        EOP_RIGHT_LOAD: begin
+          work_we[u] = 1'b1;
+          work_d[u]  = widen(best_hi_q[u]);
+        end
+
+        EOP_STEP: begin
+          work_we[u] = 1'b1;
+          work_d[u]  = increment(work_q[u]);
+        end
+
+        EOP_SUB: begin
+          work_we[u]    = 1'b1;
+          work_d[u].ui  = work_q[u].ui - ctrl_unit_distance.ui;
+          work_d[u].tap = work_q[u].tap - ctrl_unit_distance.tap;
+        end
+
+        EOP_BORROW: begin
+          if (work_q[u].tap[FIELD_W-1]) begin
+            work_we[u]    = 1'b1;
+            work_d[u].ui  = work_q[u].ui - FIELD_W'(1);
+            work_d[u].tap = work_q[u].tap + TAPS;
+          end
+        end
+
+        EOP_SUM: begin
+          work_we[u]    = 1'b1;
+          work_d[u].ui  = FIELD_W'(best_lo_q[u].ui) + FIELD_W'(best_hi_q[u].ui);
+          work_d[u].tap = FIELD_W'(best_lo_q[u].tap) + FIELD_W'(best_hi_q[u].tap);
+        end
+
+        EOP_CARRY: begin
+          work_we[u] = 1'b1;
+          work_d[u]  = carry_fix(work_q[u]);
+        end
+
+        EOP_HALVE: begin
+          center_we[u] = 1'b1;
+          if (found_q[u]) begin
+            center_d[u].ui  = work_q[u].ui[BYTE_W:1];
+            center_d[u].tap = BYTE_W'(half_base >> 1);
+          end else begin
+            center_d[u] = '0;
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_q   <= '0;
+      center_q <= '0;
+    end else begin
+      for (int u = 0; u < NUM_UNITS; u++) begin
+        if (work_we[u]) begin
+          work_q[u] <= work_d[u];
+        end
+        if (center_we[u]) begin
+          center_q[u] <= center_d[u];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------
+  assign unit_ctrl_found      = found_q;
+  assign unit_ctrl_hit        = |hit;
+  assign unit_ctrl_mask_empty = fine_mask == '0;
+  assign unit_probe_mask      = probe_mask_q;
+  assign unit_center          = center_q;
+  assign unit_low             = best_lo_q;
+  assign unit_high            = best_hi_q;
+
+  always_comb begin
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      unit_work_pos[u] = narrow(work_q[u]);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // SIGNATURE
+  // ---------------------------------------------------------------------
+  logic [STATE_W-1:0] state_flat;
+  logic [FOLD_WORDS*SIG_W-1:0] state_padded;
+
+  assign state_flat = {
+    probe_mask_q,
+    vote_q,
+    count_q,
+    run_len_q,
+    run_start_q,
+    best_len_q,
+    best_lo_q,
+    best_hi_q,
+    found_q,
+    edge_hit_q,
+    work_q,
+    center_q
+  };
+  assign state_padded = (FOLD_WORDS * SIG_W)'(state_flat);
+
+  always_comb begin
+    unit_signature = '0;
+    for (int w = 0; w < FOLD_WORDS; w++) begin
+      unit_signature ^= state_padded[w*SIG_W+:SIG_W];
+    end
+  end
+
+endmodule
