@@ -334,25 +334,29 @@ Scrubbing
 
 While ``SCRUB_CFG.INTERVAL`` (N) is not zero, the scrubber walks every shadow
 word, undefined slots included, at one word of every bank per step. Steps
-start ``max(N, 3)`` cycles apart. A step that falls due while a higher client
-holds a bank (see Ordering) waits for it, and the next interval counts from
-the step's start. The walk goes from set point 0, slot 0, to set point
-``NUM_FSP - 1``, slot ``32 * L - 1``, and then wraps. A step reads the same
-address in every bank, and in the next cycle writes the corrected codeword
-back to every bank whose word had a single-bit error. Read and write-back
-are one atomic pair (see Ordering). An uncorrectable word is reported to the
-safe state like any failing shadow read, and repaired as in Safe state.
-Writing N = 0 stops the walk after the step in progress, and the position is
-kept for the next start.
+start ``max(N, 3)`` cycles apart. The first step falls due ``max(N, 3)``
+cycles after reset ends, and the interval keeps counting while N is 0, so a
+step can start as soon as N is written. A step that falls due while the init
+sweep runs or a higher client holds a bank (see Ordering) waits for them, and
+the next interval counts from the step's start.
 
-The MR table and the default table are scrubbed on the same interval, one
-entry per step, over MR entries 0 to 31 and then the default words of set
-point 0 to ``NUM_FSP - 1``, kind 0 to 10. A step that falls in a cycle with an
-APB access to either table or an engine MR read waits one cycle. A
-single-bit error is written back corrected in the cycle of the step. An
-uncorrectable MR entry is reported (cause 5) and kept. An uncorrectable
-default word is reported (cause 4) and rewritten with the encoded reset value
-of its kind.
+The walk goes from set point 0, slot 0, to set point ``NUM_FSP - 1``, slot
+``32 * L - 1``, and then wraps. A step reads the same address in every bank,
+and in the next cycle writes the corrected codeword back to every bank whose
+word had a single-bit error. Read and write-back are one atomic pair (see
+Ordering). An uncorrectable word is reported to the safe state like any
+failing shadow read, and repaired as in Safe state. Writing N = 0 stops the
+walk after the step in progress, and the position is kept for the next
+start.
+
+The MR table and the default table are scrubbed by a walk of their own, on
+the same interval and with the same timing rules, one entry per step. It
+covers MR entries 0 to 31 and then the default words of set point 0 to
+``NUM_FSP - 1``, kind 0 to 10. A step that falls in a cycle with an APB
+access to either table or an engine MR read waits one cycle. A single-bit
+error is written back corrected in the cycle of the step. An uncorrectable MR
+entry is reported (cause 5) and kept. An uncorrectable default word is
+reported (cause 4) and rewritten with the encoded reset value of its kind.
 
 Register map
 ------------
