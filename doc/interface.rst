@@ -930,7 +930,10 @@ Setting the Vrefs of a point:
 
 The final code of RD_2D is written with one word write per lane, lane 0
 first. The final code of WR_2D is written to the WR_VREF word with a word
-write of slot 23 and then sent by the same MRW and ``SETTLE`` wait.
+write of slot 23 and then sent by the same MRW and ``SETTLE`` wait. Every
+Vref word a 2D step writes holds its 7-bit code in bits 6:0 and zeros above,
+and a group at score 0 is written with bits 6:0 of the word read at the start
+of the step.
 
 Steps
 ~~~~~

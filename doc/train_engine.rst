@@ -1,169 +1,248 @@
 Training engine design note
 ===========================
 
-The training engine is a micro-programmed sequencer with three datapath units:
-the eye search, the pattern checker and the drift tracker. Two copies run in
-lockstep, so every engine register, datapath included, is reset by ``rst_n``
-and held at its reset value while ``safe_eng_abort`` is high. Each unit folds
-its registers into a 16-bit signature (XOR of the state vector taken in
-16-bit slices, zero-padded at the top), and the engine drives
+The training engine is a micro-programmed sequencer with four datapath units:
+the eye search, the Vref search, the pattern unit and the drift tracker. Two
+copies run in lockstep, so every engine register, datapath included, is reset
+by ``rst_n`` and held at its reset value while ``safe_eng_abort`` is high.
+Each unit folds its registers into a 16-bit signature (XOR of the state
+vector taken in 16-bit slices, zero-padded at the top), and the engine drives
 ``eng_ls_signature`` as the concatenation below.
 
-=================== ==================== =====================================
-Signature bits      Unit                 Holds
-=================== ==================== =====================================
-63:48               ``mrw_train_seq``    program counter, job and step state,
-                                         command, trim and MR table requests
-47:32               ``mrw_eye_search``   search state, votes, edges
-31:16               ``mrw_pattern``      calibration pattern, beat checks
-15:0                ``mrw_drift_track``  gate votes, pending steps, settle
-=================== ==================== =====================================
+=================== ======================================= =====================================
+Signature bits      Unit                                    Holds
+=================== ======================================= =====================================
+63:48               ``mrw_train_seq``                       program counter, job and step state,
+                                                            issue unit, unit defaults
+47:32               ``mrw_eye_search`` XOR                  search state, votes, edges, grid
+                    ``mrw_vref_search``                     points and scores
+31:16               ``mrw_pattern``                         pattern, generators, beat checks
+15:0                ``mrw_drift_track``                     votes, measurements, pending steps
+=================== ======================================= =====================================
 
 The engine ports are those of the *Engine boundary* section of *Morwong-PHY
-units and internal interfaces*. ``eng_cmd_data`` is zero, because no write
-step is built yet.
+units and internal interfaces*. The drift tracker is described in its own
+note, *Drift tracker*. This note covers the sequencer and how it drives the
+other units.
 
 Sequencer
 ---------
+
+The sequencer is split in three modules:
+
+* ``mrw_train_seq`` fetches and decodes instructions, runs the step timer,
+  the trim reads, the MR table requests, the write-back walks and the
+  control of the eye and Vref searches;
+* ``mrw_seq_issue`` owns the command register, the FIFO write-data register
+  and the trim-write register, and runs every probe (trim writes, settle,
+  passes, results);
+* ``mrw_seq_units`` holds the word read at the step start for every unit,
+  the Vref word of every group, a scratch word and the oscillator count.
 
 The sequencer fetches one instruction a cycle from a constant ROM in
 ``mrw_ucode_pkg``, indexed by the program counter. Instructions that need
 more than one cycle move the sequencer into a sub-state, and it returns to
 decode when they finish. We count cycles by the registered outputs: an
 instruction decoded in cycle ``d`` shows its first request in cycle ``d+1``.
-Every command, trim, MR table and job output of the sequencer comes from a
-flop, gated only by ``safe_eng_abort``.
+Every command, trim, MR table and job output comes from a flop, gated only by
+``safe_eng_abort``.
 
 Instruction format
 ~~~~~~~~~~~~~~~~~~
 
-======== ===== ===================================================
-Field    Width Meaning
-======== ===== ===================================================
-op       4     opcode, table below
-step     3     step number (``step_e``) of OP_STEP_BEGIN
-offset   5     slot offset inside a lane block
-entry    5     MR table index of OP_MRW
-cmd      4     command of OP_PROBE (``cmd_op_e``)
-mode     2     trim write mode of OP_TWR (``trim_wr_mode_e``)
-pat      2     pattern byte kept from the MRW opcode: none, LO, HI, INV
-vref     1     MRW opcode is ``{entry.opcode[7], scratch[6:0]}``
-target   6     branch address
-======== ===== ===================================================
+========= ===== =====================================================================
+Field     Width Meaning
+========= ===== =====================================================================
+op        5     opcode, table below
+step      3     step number (``step_e``) of OP_STEP_BEGIN
+offset    5     slot offset inside a lane block
+units     2     units of a read, search, probe or write-back: one (lane 0), lanes, bits
+entry     5     MR table index of OP_MRW and OP_MRR
+cmd       4     command of OP_PROBE and OP_CMD; CMD_FIFO_WR stands for a FIFO pass
+mode      2     trim write mode of OP_TWR (``trim_wr_mode_e``)
+pat       2     pattern byte kept from an MRW (LO, HI, INV), or the count byte of an MRR
+vref      1     MRW opcode is ``{entry.opcode[7], scratch[6:0]}``
+left_edge 1     OP_EYE_WB writes the left edge instead of the centre
+wait_for  1     OP_WAIT counts ``SETTLE`` or ``OSC_RUNTIME``
+target    7     branch address
+========= ===== =====================================================================
 
-=============== ==== ===============================================================
-Opcode          Code Action
-=============== ==== ===============================================================
-OP_JOB_END      0    job done pulse with the status, back to idle
-OP_STEP_BEGIN   1    if ``STEP_EN[step]`` start the step timer, else branch to target
-OP_STEP_END     2    stop the step timer
-OP_CH_LOOP      3    if the channel is not the last, next channel and branch to target
-OP_JMP          4    branch to target
-OP_TRD_LANES    5    read the offset's word of every lane into the per-lane defaults
-OP_TRD_WORD     6    read the channel word at the offset into the scratch word
-OP_MRW          7    read MR table entry, then issue an MRW with its address and opcode
-OP_PAT_LOAD     8    load the kept LO, HI and INV bytes into the pattern unit
-OP_EYE_START    9    start the eye search with the gate configuration
-OP_EYE_WAIT     10   branch to target once the search is done, or take the next probe
-OP_PROBE        11   trim writes, settle, P commands, P results
-OP_EYE_WB       12   write each lane's centre, or its default and the step error bit
-OP_WAIT         13   ``SETTLE`` idle cycles
-OP_TWR          14   write the scratch word at the offset with the given mode
-=============== ==== ===============================================================
+The slot of unit ``u`` is ``offset`` in lane 0 for one unit, ``32 * u +
+offset`` for lanes, and ``32 * (u / 8) + offset + u % 8`` for bits.
 
-Every command carries ``cmd_req_last`` = 1 and zero data. OP_TWR is kept for
-the steps that write whole lanes. No routine uses it yet.
+================ ==== ====================================================================
+Opcode           Code Action
+================ ==== ====================================================================
+OP_JOB_END       0    job done pulse with the status, or the drift measurement's done pulse
+OP_STEP_BEGIN    1    if ``STEP_EN[step]`` start the step timer, else branch to target
+OP_STEP_END      2    stop the step timer
+OP_CH_LOOP       3    if the channel is not the last, next channel and branch to target
+OP_JMP           4    branch to target
+OP_TRD_UNITS     5    read the word of every unit into the unit defaults
+OP_TRD_WORD      6    read the lane-0 word at the offset into the scratch word
+OP_MRW           7    read the MR table entry, then issue an MRW with its address and opcode
+OP_PAT_LOAD      8    load the kept LO, HI and INV bytes into the pattern unit
+OP_EYE_START     9    start the eye search over the units with the step's settings
+OP_EYE_WAIT      10   branch to target once the search is done, or go on at the next probe
+OP_PROBE         11   trim writes, settle, P passes, P results
+OP_EYE_WB        12   write each unit's centre (or left edge), or its default and the error bit
+OP_WAIT          13   ``SETTLE`` or ``OSC_RUNTIME`` idle cycles
+OP_TWR           14   write the scratch word at the offset with the given mode
+OP_TRD_VREF      15   read the Vref word of every group into the group defaults
+OP_VREF_START    16   start the Vref grid of the step
+OP_VREF_WAIT     17   branch to target once the grid is done, or go on at the next point
+OP_VREF_TWR      18   write the receiver Vref codes of the point
+OP_VREF_CODE     19   group 0 code of the point into the scratch word
+OP_VREF_ACK      20   acknowledge the point and start its eye search
+OP_VREF_WB       21   write each group's chosen code, or its default code and the error bit
+OP_CMD           22   issue a command without MR table entry (OSC_START)
+OP_MRR           23   read the MR table entry, issue an MRR, keep bits 7:0 of the response
+OP_OSC_WORD      24   ``{1, count}`` into the scratch word
+================ ==== ====================================================================
 
 Routines
 ~~~~~~~~
 
-The ROM has 64 entries, and an address without an entry holds OP_JOB_END.
+The ROM has 128 entries, and an address without an entry holds OP_JOB_END.
+A training job starts at ``L_TRAIN`` with channel 0, runs the step routines
+in step order and loops over the channels at ``L_CH_NEXT``. Every step
+routine starts with OP_STEP_BEGIN, which skips the routine when its
+``STEP_EN`` bit is clear, and reads the words it writes before its first
+command.
 
-======= =========== =====================================================
-Address Label       Instruction
-======= =========== =====================================================
-0       L_TRAIN     STEP_BEGIN CA, skip to 2
-1                   STEP_END
-2       L_WL        STEP_BEGIN WL, skip to 4
-3                   STEP_END
-4       L_GATE      STEP_BEGIN GATE, skip to 16
-5                   TRD_LANES offset 17 (gate)
-6                   MRW entry 6 (RDQCAL_LO), keep LO
-7                   MRW entry 7 (RDQCAL_HI), keep HI
-8                   MRW entry 8 (RDQCAL_INV), keep INV
-9                   PAT_LOAD
-10                  EYE_START
-11      L_GATE_WAIT EYE_WAIT, done goes to 14
-12                  PROBE offset 17, command GATE_PROBE
-13                  JMP 11
-14      L_GATE_WB   EYE_WB offset 17
-15                  STEP_END
-16..25  L_RD_DQ     STEP_BEGIN and STEP_END of steps 3 to 7
-26      L_CH_NEXT   CH_LOOP to 0
-27                  JOB_END
-28      L_RESTORE   TRD_WORD offset 22 (CA_VREF)
-29                  MRW entry 4 (CA_VREF), vref
-30                  TRD_WORD offset 23 (WR_VREF)
-31                  MRW entry 5 (WR_VREF), vref
-32                  CH_LOOP to 28
-33                  WAIT
-34                  JOB_END
-======= =========== =====================================================
+========= ================= ===================================================================
+Address   Label             Routine
+========= ================= ===================================================================
+0-11      ``L_TRAIN``       CA: read slot 21, MRW CBT_ENTER, read CA_VREF, MRW CA_VREF with the
+                            code, search of unit 0 with CBT_PAT probes, centre to slot 21,
+                            MRW CBT_EXIT
+12-21     ``L_WL``          WL: read slot 16 of every lane, MRW WL_ENTER, search of the lanes
+                            with WL_PULSE probes, left edges to slot 16, MRW WL_EXIT
+22-33     ``L_GATE``        GATE: read slot 17 of every lane, MRWs RDQCAL_LO, HI and INV,
+                            pattern load, search with GATE_PROBE probes, centres to slot 17
+34-45     ``L_RD_DQ``       RD_DQ: read slots 0-7 of every lane, the three RDQCAL MRWs, pattern
+                            load, search of the bits with RDQ_CAL probes, centres written
+46-66     ``L_RD_2D``       RD_2D: read the RD_DQ and RD_VREF words, the three RDQCAL MRWs,
+                            pattern load, Vref grid (per point: RD_VREF writes, point ack and
+                            search), chosen codes to slot 18, final search, centres written
+67-74     ``L_WR_DQ``       WR_DQ: read slots 8-15 of every lane, search with FIFO passes,
+                            centres written
+75-95     ``L_WR_2D``       WR_2D: read the WR_DQ words and slot 23, Vref grid (per point: MRW
+                            WR_VREF with the code, SETTLE wait, point ack and search), chosen
+                            code to slot 23, MRW WR_VREF, SETTLE wait, final search, centres
+96-103    ``L_OSC``         OSC: OSC_START, OSC_RUNTIME wait, MRR OSC_LSB, MRR OSC_MSB,
+                            ``{1, count}`` to slot 24
+104-105   ``L_CH_NEXT``     next channel, or job end
+106-112   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, then a
+                            SETTLE wait and job end
+113-119   ``L_DRIFT``       read slot 24 and slot 19 of every lane, OSC_START, OSC_RUNTIME wait,
+                            MRR OSC_LSB, MRR OSC_MSB, done pulse
+========= ================= ===================================================================
 
-A training job starts at ``L_TRAIN`` with channel 0, and a restore job at
-``L_RESTORE`` with channel 0. Only the read gate step is built. An enabled
-step that is not built runs STEP_BEGIN and STEP_END, takes two cycles and
-touches nothing.
+Search settings
+~~~~~~~~~~~~~~~
 
-The eye search for the gate step gets units 0 to L-1, ``R0 = GATE_START``,
-``S = TAPS_PER_UI``, ``N = GATE_POINTS``, ``F = MIN_RUN`` and
-``P = PASSES``. These inputs follow the configuration directly, and the eye
-search samples them with ``seq_eye_start``.
+The eye search samples its settings with ``seq_eye_start``. OP_EYE_START
+takes them from the step, and OP_VREF_ACK from the grid point.
+
+============== ================== ============== =============== ======== =========================
+Started by     R0                 S              N               Rescan   Units
+============== ================== ============== =============== ======== =========================
+GATE step      ``GATE_START``     ``T``          ``GATE_POINTS`` off      lanes
+other steps    0                  ``COARSE_STEP`` ``SCAN_POINTS`` on      step's units
+grid point     0                  S or S'        N or N'         off      ``vref_seq_unit_en``
+============== ================== ============== =============== ======== =========================
+
+A grid point uses ``S' = max(1, S >> 1)`` and ``N' = min(2N - 1, 255)`` when
+``vref_seq_halve`` is high. F is ``MIN_RUN`` and P is ``PASSES`` everywhere.
+The pattern unit's mode follows the step: PM_CBT for CA, PM_WL for WL,
+PM_CAL_LANE for GATE, PM_CAL_DQ for the read steps and PM_FIFO for the write
+steps. ``seq_pat_pattern`` is ``SCAN_CFG.PATTERN``.
 
 Instruction timing
 ~~~~~~~~~~~~~~~~~~
 
 * Single-cycle instructions (STEP_BEGIN, STEP_END, CH_LOOP, JMP, PAT_LOAD,
-  EYE_START, TWR) take their decode cycle only. Pulses they raise appear in
-  cycle ``d+1``.
-* TRD_LANES issues lane 0 in ``d+1`` and one lane a cycle after that. Data
+  EYE_START, TWR, VREF_START, VREF_CODE, VREF_ACK, OSC_WORD, and VREF_TWR
+  of a uniform point) take their decode cycle only. Pulses and writes they
+  raise appear in cycle ``d+1``.
+* A trim read of ``n`` units issues one read a cycle from ``d+1``. Data
   returns in the cycle after each request, and the next decode is in
-  ``d+L+2``. TRD_WORD issues one read, and the next decode is in ``d+3``.
-* OP_MRW drives the MR table request in ``d+1``, takes the entry in ``d+2``
-  and offers the MRW from ``d+3``. The next decode is in the cycle after the
-  command is taken.
-* EYE_WAIT holds until ``eye_seq_done`` (latched, because it is a pulse) or
-  ``eye_seq_probe_valid``. On a probe it copies ``eye_seq_probe_uniform``,
-  the mask of units 0 to L-1 and their positions.
-* EYE_WB writes lane ``l`` in cycle ``d+2+l`` and sets bit ``step`` of the
-  step error for every lane without ``eye_seq_found``.
-* WAIT decodes in ``d`` and the next decode is in ``d+SETTLE+2``. In the
-  restore routine the job done pulse follows the last MRW transfer (cycle
-  ``a``) in cycle ``a+SETTLE+5``.
+  ``d+n+2``.
+* OP_MRW and OP_MRR drive the MR table request in ``d+1``, take the entry in
+  ``d+2`` and offer the command from ``d+3``. After an MRW the next decode is
+  in the cycle after the command is taken. After an MRR it is in the cycle
+  after the response beat of the channel, whose bits 7:0 are kept.
+* OP_CMD offers its command from ``d+1`` and decodes again in the cycle after
+  it is taken.
+* A write-back walk (EYE_WB, VREF_WB, VREF_TWR of a non-uniform point) writes
+  one word a cycle from ``d+2`` in ascending unit order, and the next decode
+  follows the last write.
+* WAIT decodes in ``d`` and the next decode is in ``d+W+2``, with ``W`` the
+  ``SETTLE`` or ``OSC_RUNTIME`` field. After a Vref MRW that gives ``SETTLE``
+  idle cycles before the point's search can probe.
+* EYE_WAIT and VREF_WAIT hold until the search or grid is done (latched,
+  because done is a pulse) or until a probe or point is offered.
 
 Probe timing
 ~~~~~~~~~~~~
 
-A probe decoded in cycle ``d`` runs as follows.
+A probe decoded in cycle ``d`` runs in the issue unit.
 
-1. Trim writes. A uniform probe makes one TWR_CHANNEL write of slot 17 with
-   ``probe_pos[0]`` in cycle ``d+1``. Otherwise the sequencer writes one
-   TWR_WORD per masked lane, lowest lane first, to slot ``32*lane + 17`` in
-   cycles ``d+2``, ``d+3`` and on. Let ``w`` be the cycle of the last write.
-2. Settle. No command and no write in cycles ``w+1`` to ``w+SETTLE``.
-3. Commands. ``seq_eye_probe_ack`` pulses and the first GATE_PROBE is offered
-   in cycle ``w+SETTLE+1``. ``eng_cmd_valid`` stays high until the P-th
-   command is taken, and the payload never changes in between, so each
-   command waits only for ``cmd_req_ready``.
-4. Results. Each two-beat response of the channel in training goes to the
-   pattern unit, and its result pulse goes straight on as
-   ``seq_eye_pass_valid`` with ``pat_seq_lane_pass`` in the low bits of
-   ``seq_eye_pass``. Results past the P-th are not forwarded.
-5. The next decode comes two cycles after the P-th result, so no trim of
-   the step is written while a probe response is outstanding.
+1. Seed. ``seq_pat_seed`` pulses in ``d``, so the first FIFO write data is in
+   the pattern unit's flop from ``d+1``.
+2. Trim writes. A CA probe writes slot 21 with ``probe_pos[0]`` in ``d+1``.
+   A uniform probe of any other step makes one TWR_CHANNEL write of the
+   kind's lane-0 slot in ``d+1``. Otherwise one TWR_WORD per masked unit,
+   lowest first, in cycles ``d+2``, ``d+3`` and on. Let ``w`` be the cycle of
+   the last write.
+3. Settle. No command and no write in cycles ``w+1`` to ``w+SETTLE``.
+4. Passes. ``seq_eye_probe_ack`` pulses and the first command is offered in
+   cycle ``w+SETTLE+1``. After each transfer the next beat is offered in the
+   next cycle, so each beat waits only for ``cmd_req_ready``. A pass is one
+   CBT_PAT (opcode 0x5A in an even pass, 0xA5 in an odd one), WL_PULSE,
+   RDQ_CAL or GATE_PROBE, or in the write steps FIFO_WR beat 0
+   (``cmd_req_last`` low), FIFO_WR beat 1 and FIFO_RD.
+5. Results. Response beats of the channel go to the pattern unit, and each of
+   its result pulses goes on as ``seq_eye_pass_valid`` with
+   ``pat_seq_unit_pass``. Results past the P-th are not forwarded.
+6. The P-th result in cycle ``r`` ends the probe, and the next decode is in
+   ``r+2``, so no trim is written while a response of the probe is
+   outstanding.
 
-A non-uniform probe with an empty mask writes nothing and goes straight to
-the settle count. The eye search never offers one.
+The FIFO write data is copied from ``pat_seq_wr_data`` into the issue unit's
+data register when a FIFO_WR beat is loaded, and ``seq_pat_wr_next`` pulses
+in that cycle. ``eng_cmd_data`` is that register, so it is zero on every
+other command and never changes while a beat waits.
+
+Two-dimensional steps
+~~~~~~~~~~~~~~~~~~~~~
+
+OP_VREF_START starts ``mrw_vref_search`` with the step's grid register, a
+group per lane for RD_2D (one group for WR_2D) and the codes read by
+OP_TRD_VREF. For every point the routine sets the Vrefs, then OP_VREF_ACK
+pulses ``seq_vref_point_ack`` and ``seq_eye_start`` together, and the
+point's search runs like any other. RD_2D writes the point's codes as one
+TWR_CHANNEL write of slot 18 when ``vref_seq_uniform`` is high, and
+otherwise one word write per lane of ``vref_seq_group_mask``. WR_2D sends the
+code by MRW and waits ``SETTLE`` cycles. After ``vref_seq_done``,
+OP_VREF_WB writes ``vref_seq_found ? vref_seq_code : default code`` per
+group (zero-extended) and sets the step error bit for a group not found.
+WR_2D keeps that word in the scratch word for the MRW that follows.
+
+Drift measurement
+~~~~~~~~~~~~~~~~~
+
+With no job running and no start pending, a ``drift_seq_osc_req`` starts the
+``L_DRIFT`` routine on ``drift_seq_osc_ch``. The routine issues its commands
+only while that channel's ``dfi_eng_win_grant`` is high, which is checked
+when the instruction is decoded. A command once offered stays on offer until
+it is taken. The measurement is given up, with no done pulse, when the
+request falls or a job start arrives before a command or during the
+OSC_RUNTIME wait. An MRR already taken has its response consumed first.
+``seq_drift_osc_done`` pulses only while the request is still high, and the
+count, the OSC_BASE word and the WR_OFS words stay valid after the pulse
+until the next measurement.
 
 Step timer
 ~~~~~~~~~~
@@ -174,23 +253,22 @@ in cycle ``b+STEP_LIMIT+1`` the job ends:
 
 * ``eng_dfi_job_done`` pulses in the next cycle with JOB_TIMEOUT and
   ``eng_dfi_timeout_ch`` set to the channel;
-* the eye search and the pattern unit get a clear pulse;
+* the eye search, the Vref search and the pattern unit get a clear pulse;
 * pending trim and MR table requests are dropped and no new one is made;
-* a command already offered stays offered until it is taken, to keep the
-  valid-ready rule. A start that arrives meanwhile waits until it is taken.
+* a command already offered stays offered until it is taken. A FIFO_WR whose
+  beat 0 is taken in that cycle gets its beat 1 with zero data. A start that
+  arrives meanwhile waits until the command is taken.
 
-Note that the responses still on their way after a timeout are not
-tracked. They are dropped while the sequencer is idle, but a new job that
-probes the same channel before they arrive would take them as its own. The
-engine does not guard against this, so a training job must not follow a
-timeout before the memory controller side has returned every response.
+Responses still owed at the stop are discarded by the response filter
+outside the engines (*Response filter*), so the engines never see them.
 
 Jobs and results
 ~~~~~~~~~~~~~~~~
 
-* ``dfi_eng_job_start`` is taken in the idle state. A start that comes while
-  a job runs or a command drains is kept and starts the job when the
-  sequencer is free. A start of JOB_NONE ends at once with JOB_OK.
+* ``dfi_eng_job_start`` is taken in the idle state. A start that comes while a
+  job or a drift measurement runs, or while a command drains, is kept and
+  starts the job when the sequencer is free. A start of JOB_NONE ends at once
+  with JOB_OK.
 * OP_JOB_END reports JOB_STEP_ERR when any bit of the step error is set and
   JOB_OK otherwise. The restore job always reports JOB_OK.
 * ``eng_dfi_step_err``, ``eng_dfi_job_status`` and ``eng_dfi_timeout_ch``
@@ -201,65 +279,34 @@ Response routing
 ~~~~~~~~~~~~~~~~
 
 Response beats reach the pattern unit only while a probe of the channel in
-training waits for its results (``cmd_rsp_ch`` equal to that channel).
-Beats of any other channel, and every beat outside a probe, are dropped.
+training waits for its results (``cmd_rsp_ch`` equal to that channel). An MRR
+takes the next beat of its channel. Beats of any other channel, and every
+beat outside a probe or an MRR, are dropped.
 
 Abort
 ~~~~~
 
-While ``safe_eng_abort`` is high every register of the sequencer and the
-drift tracker is cleared in each cycle, and the eye search and pattern unit
-get a clear. Every valid, pulse and pending output is low from the first
-cycle of the abort, including ``eng_cmd_valid`` when a command was on offer,
-because the safe state stops the engines. Payload outputs hold their reset
-value from the second cycle.
+While ``safe_eng_abort`` is high every register of the sequencer is cleared
+in each cycle, and the eye search, Vref search and pattern unit get a clear.
+Every valid, pulse and pending output is low from the first cycle of the
+abort, including ``eng_cmd_valid`` when a command was on offer, because the
+safe state stops the engines. Payload outputs hold their reset value from the
+second cycle.
 
-Drift tracker
--------------
+Training time
+~~~~~~~~~~~~~
 
-Only read-gate tracking is built. It runs while ``GATE_TRACK_EN`` is set and
-no handshake is in progress. Otherwise every vote, pending step and settle
-count is held at zero.
+A coarse probe costs one write, ``SETTLE`` cycles, P commands, the response
+delay and about seven cycles of search overhead. A fine probe of the bit
+steps adds one write per unit. The target is 600,000 DFI cycles for the
+training of one set point in the default build. ``make test`` with the
+``train_time`` line of the training list measures it against the device
+model.
 
-Every lane of every channel has a signed vote counter. A
-``phy_gate_late`` pulse adds one and a ``phy_gate_early`` pulse subtracts
-one, so both in one cycle cancel. A late sample means the DQS burst came
-later than the gate expected, so the gate must move later. When the counter
-reaches the threshold the lane requests one step and the counter is cleared:
+Not built
+---------
 
-================ ======= ==================================================
-Count            Step    Meaning
-================ ======= ==================================================
-``+8``           ``+1``  one tap later
-``-8``           ``-1``  one tap earlier
-================ ======= ==================================================
-
-================================ ===== ===============================================
-Local parameter                  Value Use
-================================ ===== ===============================================
-``GATE_VOTE_LIMIT``              8     net samples for one step
-``GATE_SETTLE_CYCLES``           64    cycles after a step before votes count again
-================================ ===== ===============================================
-
-A lane holds at most one pending step. From the request until the step is
-applied and ``GATE_SETTLE_CYCLES`` cycles have passed, its counter stays at
-zero and samples are ignored. ``eng_dfi_step_pending[ch]`` is high while any
-lane of the channel has a pending step.
-
-While ``dfi_eng_win_grant[ch]`` is high, the lowest-numbered pending lane
-over all granted channels goes out as ``eng_drv_delta`` in the same cycle,
-with ``gate`` = 1 and ``step`` = +1 or -1. The step counts as applied in
-that cycle, so the delta is combinational from the pending flags and the
-grant. One lane goes out per cycle.
-
-Oscillator drift tracking is not built. ``eng_dfi_phyupd_req`` is always 0
-and the track configuration fields are not used.
-
-Not built yet
--------------
-
-* Steps CA, WL, RD_DQ, RD_2D, WR_DQ, WR_2D and OSC. Their STEP_EN bits only
-  start and stop the step timer.
-* Per-bit use of ``pat_seq_dq_pass``, FIFO write data and lane-wide trim
-  writes from a routine.
-* Oscillator tracking and phyupd requests.
+* The closing pass after the last channel (fine gate re-centre and the
+  oscillator correction). The OSC step writes the baseline only. The eye
+  search has no start that skips the coarse scan with a per-unit centre, and
+  the sequencer has no divider for the correction.
