@@ -62,13 +62,15 @@ without an edge detector.
 
 The interval timer counts run cycles and sets every channel's due bit each
 ``max(INTERVAL, 1)`` cycles. One service state machine measures one channel
-at a time, because the sequencer has one measurement port.
+at a time, because the sequencer has one measurement port. The next channel
+is searched from the one after the last measured, so a measurement longer
+than the interval cannot starve the higher channels.
 
 ============ ===================================================== ====================================
 State        Leaves when                                           Action on leaving
 ============ ===================================================== ====================================
-``IDLE``     a channel is due                                      take the lowest, clear its due bit,
-                                                                   raise its phyupd request
+``IDLE``     a channel is due                                      take the next in round-robin order,
+                                                                   clear its due bit, raise its request
 ``REQ``      the channel's grant is high                           raise ``drift_seq_osc_req``, drop the
                                                                    channel's pending write steps
 ``MEASURE``  ``seq_drift_osc_done``                                register the WR_OFS words; reject

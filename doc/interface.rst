@@ -674,9 +674,11 @@ becomes due while it is already due stays due once.
 Measurement
 ~~~~~~~~~~~
 
-Channels are measured one at a time, and the lowest due channel goes first.
-The measurement of channel ``c`` starts in a cycle with no other
-measurement in progress:
+Channels are measured one at a time in round-robin order. A run starts
+its search at channel 0, and after channel ``c`` the search starts at
+``c + 1`` and wraps after ``NUM_CH - 1``, so the next channel measured is
+the first due one in that order. The measurement of channel ``c`` starts in
+a cycle with no other measurement in progress:
 
 1. ``c`` stops being due, and ``dfi_phyupd_req[c]`` rises two cycles later
    (if a window is allowed, see Update windows).

@@ -129,6 +129,7 @@ module mrw_drift_track
   typedef struct packed {
     svc_state_e                    state;
     logic [CH_W-1:0]               ch;
+    logic [CH_W-1:0]               next_ch;     // first channel of the next due search
     logic [NUM_CH-1:0]             due;
     logic [15:0]                   interval;
     logic [GRANT_WAIT_W-1:0]       grant_wait;  // service cycles without a window
@@ -160,6 +161,7 @@ module mrw_drift_track
   logic interval_end;
   logic [UPD_CNT_W:0] grant_limit;
   logic [CH_IDX_W-1:0] due_pick;
+  logic due_found;
   logic count_reject;
   logic [OSC_COUNT_W-1:0] count_distance;
   logic [NUM_LANES-1:0] svc_lanes;
@@ -188,11 +190,18 @@ module mrw_drift_track
   assign grant_limit = ((regs_eng_cfg.tphyupd_resp == '0) ? (UPD_CNT_W + 1)'(1) :
                         {1'b0, regs_eng_cfg.tphyupd_resp}) + (UPD_CNT_W + 1)'(1);
 
-  // LOWEST DUE CHANNEL
+  // NEXT DUE CHANNEL, ROUND ROBIN
   always_comb begin
-    due_pick = '0;
-    for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
-      if (osc_q.due[ch]) due_pick = CH_IDX_W'(ch);
+    due_pick  = '0;
+    due_found = 1'b0;
+    for (int offset = 0; offset < NUM_CH; offset++) begin
+      int unsigned candidate_ch;
+      candidate_ch = int'(osc_q.next_ch) + offset;
+      if (candidate_ch >= NUM_CH) candidate_ch = candidate_ch - NUM_CH;
+      if (!due_found && osc_q.due[candidate_ch]) begin
+        due_pick  = CH_IDX_W'(candidate_ch);
+        due_found = 1'b1;
+      end
     end
   end
 
@@ -238,8 +247,9 @@ module mrw_drift_track
 
     unique case (osc_q.state)
       SVC_IDLE: begin
-        if (osc_q.due != '0) begin
+        if (due_found) begin
           osc_d.ch                   = CH_W'(due_pick);
+          osc_d.next_ch              = (32'(due_pick) + 1 >= NUM_CH) ? '0 : CH_W'(due_pick + 1'b1);
           osc_d.due[due_pick]        = 1'b0;
           osc_d.phyupd_req[due_pick] = 1'b1;
           osc_d.grant_wait           = '0;
