@@ -191,16 +191,18 @@ module mrw_drift_track
                         {1'b0, regs_eng_cfg.tphyupd_resp}) + (UPD_CNT_W + 1)'(1);
 
   // NEXT DUE CHANNEL, ROUND ROBIN
+  // Unrolled over every start channel so that each due bit has a constant index.
   always_comb begin
     due_pick  = '0;
     due_found = 1'b0;
-    for (int offset = 0; offset < NUM_CH; offset++) begin
-      int unsigned candidate_ch;
-      candidate_ch = int'(osc_q.next_ch) + offset;
-      if (candidate_ch >= NUM_CH) candidate_ch = candidate_ch - NUM_CH;
-      if (!due_found && osc_q.due[candidate_ch]) begin
-        due_pick  = CH_IDX_W'(candidate_ch);
-        due_found = 1'b1;
+    for (int start = 0; start < NUM_CH; start++) begin
+      if (osc_q.next_ch == CH_W'(start)) begin
+        for (int offset = NUM_CH - 1; offset >= 0; offset--) begin
+          if (osc_q.due[(start+offset)%NUM_CH]) begin
+            due_pick  = CH_IDX_W'((start + offset) % NUM_CH);
+            due_found = 1'b1;
+          end
+        end
       end
     end
   end
