@@ -140,9 +140,17 @@
     ok  = 1;
   endtask
 
-  function automatic string event_text(int ev[8]);
-    return $sformatf("ch %0d step %0d kind %0d addr 0x%0h data 0x%0h last %0d pass %0d", ev[0],
-                     ev[1], ev[2], ev[3], ev[4], ev[5], ev[7]);
+  function automatic string event_text(int kind, int ev[8]);
+    case (kind)
+      EV_TRIM:
+      return $sformatf("trim write mode %0d ch %0d slot %0d data 0x%04h (step %0d)", ev[2], ev[0],
+                       ev[3], ev[4], ev[1]);
+      EV_CMD:
+      return $sformatf("command op %0d ch %0d addr 0x%02h opcode 0x%02h last %0d (step %0d pass %0d)",
+                       ev[2], ev[0], ev[3], ev[4], ev[5], ev[1], ev[7]);
+      default:
+      return $sformatf("event %0d ch %0d step %0d kind %0d", kind, ev[0], ev[1], ev[2]);
+    endcase
   endfunction
 
   // Every training trim write and command of one job in order against the model, with
@@ -176,7 +184,7 @@
               int'(wr.wr.data) != ev[4]) begin
             fail($sformatf(
                  "f %0d event %0d: trim write mode %0d ch %0d slot %0d data 0x%04h, model expects %s",
-                 f, sb_events, wr.wr.mode, wr.wr.ch, wr.wr.slot, wr.wr.data, event_text(ev)));
+                 f, sb_events, wr.wr.mode, wr.wr.ch, wr.wr.slot, wr.wr.data, event_text(kind, ev)));
             sb_failed = 1;
             return;
           end
@@ -197,7 +205,7 @@
             fail($sformatf(
                  "f %0d event %0d: command op %0d ch %0d addr 0x%02h opcode 0x%02h last %0d%s, model expects %s",
                  f, sb_events, beat.op, beat.ch, beat.addr, beat.opcode, beat.last,
-                 (beat.data !== expected_data) ? " (data differs)" : "", event_text(ev)));
+                 (beat.data !== expected_data) ? " (data differs)" : "", event_text(kind, ev)));
             sb_failed = 1;
             return;
           end
