@@ -57,6 +57,8 @@ typedef struct {
     int word[MAX_CH][MAX_SLOTS];
     int step_err;
     int pending_gap;
+    int trace; /* MRW_MODEL_TRACE set in the environment: every event on stderr */
+    int events;
     mrw_eye_t eye;
     mrw_grid_t grid;
 
@@ -98,6 +100,11 @@ static void emit(int type, int ch, int step, int kind, int addr, int data, int l
             job.event.data[i] = beat[i];
     if (type == MRW_EV_TRIM || type == MRW_EV_CMD)
         job.pending_gap = 0;
+    if (job.trace)
+        fprintf(stderr, "mrw_model: event %d type %d ch %d step %d kind %d addr 0x%x data 0x%x last %d gap %d pass %d\n",
+                job.events, type, ch, step, kind, job.event.ev[MRW_EVF_ADDR], job.event.ev[MRW_EVF_DATA],
+                last, job.event.ev[MRW_EVF_GAP], pass);
+    job.events++;
     yield_event();
 }
 
@@ -515,6 +522,7 @@ void mrw_model_job_begin(int fsp, const int *cfg, const int *mrt, const int *dfl
     memset(&job, 0, sizeof(job));
     job.stack = stack ? stack : (char *)malloc(JOB_STACK_BYTES);
     job.fsp = fsp;
+    job.trace = getenv("MRW_MODEL_TRACE") != NULL;
     for (i = 0; i < MRW_CFG_COUNT; i++)
         job.cfg[i] = cfg[i];
     for (i = 0; i < MRT_ENTRIES; i++)
@@ -613,6 +621,8 @@ void mrw_model_job_result(int value)
     }
     job.result_value = value;
     job.want_result = 0;
+    if (job.trace)
+        fprintf(stderr, "mrw_model: result 0x%x\n", value);
 }
 
 int mrw_model_job_word(int ch, int slot)
