@@ -3,7 +3,7 @@
 
 The flop list comes from a yosys netlist, so a flop added to the engine is upset without an
 edit here. Each flop maps through its Q bits to the named variable that holds it, and the task
-forces that whole variable to its value with one bit inverted.
+writes that whole variable back with one bit inverted.
 """
 
 import argparse
@@ -123,8 +123,9 @@ def main():
     lines.append("")
     lines.append("logic [%d:0] upset_word;" % (WORD_W - 1))
     lines.append("")
-    lines.append("// Called away from the clock edge. The release leaves the variable at the flipped")
-    lines.append("// value until its flop next loads, as an upset would.")
+    lines.append("// Called away from the clock edge. The variable keeps the flipped value until its")
+    lines.append("// flop next loads, as an upset would. A plain write is used rather than force and")
+    lines.append("// release, because a forced variable gets a second driver in the Verilator build.")
     lines.append("task automatic upset(input int engine, input int index, input int bit_index);")
     lines.append("  logic [%d:0] flip;" % (WORD_W - 1))
     lines.append("  flip = '0;")
@@ -136,9 +137,7 @@ def main():
             var = "%s.%s" % (path, name)
             lines.append("      %d: begin" % index)
             lines.append("        upset_word = %d'(%s) ^ flip;" % (WORD_W, var))
-            lines.append("        force %s = type(%s)'(upset_word[$bits(%s)-1:0]);" % (var, var, var))
-            lines.append("        #1;")
-            lines.append("        release %s;" % var)
+            lines.append("        %s = type(%s)'(upset_word[$bits(%s)-1:0]);" % (var, var, var))
             lines.append("      end")
         lines.append("      default: ;")
         lines.append("    endcase")

@@ -88,9 +88,9 @@ task automatic corner_upset(bit engine_b, output longint at);
   fault_expected = 1;
   dut.u_lockstep_chk.fault_injected = 1'b1;
   if (engine_b)
-    dut.u_lockstep.u_engine_b.u_eye.best_len_q[0][0] = ~dut.u_lockstep.u_engine_b.u_eye.best_len_q[0][0];
+    dut.u_lockstep.u_engine_b.u_eye.u_units.best_len_q[0][0] = ~dut.u_lockstep.u_engine_b.u_eye.u_units.best_len_q[0][0];
   else
-    dut.u_lockstep.u_engine_a.u_eye.best_len_q[0][0] = ~dut.u_lockstep.u_engine_a.u_eye.best_len_q[0][0];
+    dut.u_lockstep.u_engine_a.u_eye.u_units.best_len_q[0][0] = ~dut.u_lockstep.u_engine_a.u_eye.u_units.best_len_q[0][0];
   at = cycle;
   $display("[%0d] upset in engine %s", cycle, engine_b ? "B" : "A");
 endtask
