@@ -149,6 +149,9 @@ of a recovery command.
 If stale responses are left ``STEP_LIMIT`` cycles after a response last
 turned stale, the rest are given up: every stale count is cleared, and
 ``TRAIN_STATUS.timeout`` is set with the lowest channel that still had one.
+The give-up sets no ``IRQ_STATUS`` bit and leaves the step bits and set point
+of ``TRAIN_STATUS`` as they are. When a job end writes ``TRAIN_STATUS`` in
+the same cycle, the timeout bit is set and the channel is the give-up's.
 For a stop in cycle ``t`` with no later stale response, a stale response
 must begin by cycle ``t + STEP_LIMIT - 1``. A ``STEP_LIMIT`` of 0 acts as 1.
 A beat that arrives after the give-up is judged by the counts as they are.
