@@ -104,7 +104,7 @@ NEXT        Advances the point index, the coarse code and the fine offset.
 
 The next ``vref_seq_point_valid`` (or ``vref_seq_done``) rises
 ``NUM_UNITS + 7`` cycles after ``eye_seq_done``, 23 cycles in the default
-build. This is small next to a point's search, which takes thousands of
+build, and one cycle later when the point starts a new phase. This is small next to a point's search, which takes thousands of
 cycles.
 
 The phase after COARSE is REPEAT when some group has score 0, otherwise FINE
