@@ -23,6 +23,19 @@ always @(negedge clk) begin
   end
 end
 
+// Edges at which each phyupd request was last seen rising and falling, -1 before the first
+longint            extra_req_rise [NUM_CH];
+longint            extra_req_fall [NUM_CH];
+logic [NUM_CH-1:0] extra_req_prev;
+
+always @(posedge clk) begin
+  for (int ch = 0; ch < NUM_CH; ch++) begin
+    if (dfi_phyupd_req[ch] === 1'b1 && !extra_req_prev[ch]) extra_req_rise[ch] = cycle;
+    if (dfi_phyupd_req[ch] !== 1'b1 && extra_req_prev[ch]) extra_req_fall[ch] = cycle;
+    extra_req_prev[ch] = dfi_phyupd_req[ch] === 1'b1;
+  end
+end
+
 // Trim-bus moves outside a training job must sit in an open window of their channel
 bit                extra_window_watch;
 logic [NUM_CH-1:0] extra_open_prev;
@@ -58,6 +71,11 @@ initial begin
   extra_ack          = '0;
   extra_window_watch = 0;
   extra_open_prev    = '0;
+  extra_req_prev     = '0;
+  foreach (extra_req_rise[ch]) begin
+    extra_req_rise[ch] = -1;
+    extra_req_fall[ch] = -1;
+  end
 end
 
 // Training of an untrained set point with dfi_init_start held long. A frequency change holds it
@@ -254,6 +272,7 @@ task automatic extra_wait_phyupd(int limit, output int ch);
 endtask
 
 task automatic extra_phyupd_window();
+  longint      closed;
   int          resp;
   int          ch;
   int          delay;
@@ -293,24 +312,28 @@ task automatic extra_phyupd_window();
       high++;
     end
     if (dfi_phyupd_req[ch] === 1'b1) fail("granted phyupd window never closed");
+    closed = cycle;
     @(negedge clk);
     extra_ack[ch] = 1'b0;
     repeat (4) @(posedge clk);
     apb_expect(REG_PHYUPD_TO, 32'h0, 32'h0000_FFFF, "PHYUPD_TIMEOUTS after a granted window");
     apb_expect(REG_IRQ_STATUS, 32'h0, 32'h10, "IRQ_STATUS.PHYUPD_TIMEOUT after a granted window");
 
-    // Withheld: dropped after TPHYUPD_RESP, counted and flagged
-    extra_wait_phyupd(60000, ch);
+    // Withheld: dropped after TPHYUPD_RESP, counted and flagged. The next request may rise
+    // while the checks above run, so its length is taken from the monitor.
+    ch     = -1;
+    while (ch < 0 && cycle - closed < 60000) begin
+      @(posedge clk);
+      for (int c = 0; c < NUM_CH; c++)
+        if (ch < 0 && extra_req_rise[c] > closed && extra_req_fall[c] > extra_req_rise[c]) ch = c;
+    end
     if (ch < 0) begin
-      fail("no second dfi_phyupd_req");
+      fail("no second dfi_phyupd_req rose and fell");
     end else begin
-      high = 1;
-      while (dfi_phyupd_req[ch] === 1'b1 && high < resp + 100) begin
-        @(posedge clk);
-        if (dfi_phyupd_req[ch] === 1'b1) high++;
-      end
-      $display("[%0d] ch %0d withheld request high for %0d cycles", cycle, ch, high);
-      if (high < resp || high > resp + 2)
+      high = int'(extra_req_fall[ch] - extra_req_rise[ch]);
+      $display("[%0d] ch %0d withheld request high for %0d cycles from %0d", cycle, ch, high,
+               extra_req_rise[ch]);
+      if (high != resp)
         fail($sformatf("withheld phyupd request high %0d cycles, TPHYUPD_RESP %0d", high, resp));
       repeat (2) @(posedge clk);
       apb_expect(REG_PHYUPD_TO, 32'h1, 32'h0000_FFFF, "PHYUPD_TIMEOUTS after a withheld ack");
