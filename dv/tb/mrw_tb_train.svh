@@ -557,7 +557,7 @@
     case (kind)
       0: begin
         geometry_straddle();
-        steps = 8'hFF;
+        if (!$value$plusargs("STEPS=%h", steps)) steps = 8'hFF;
       end
       1: begin
         geometry_narrow((T / 8 > 0) ? T / 8 : 1);
@@ -659,19 +659,20 @@
   // Switch to an untrained set point after another was trained and, with +TRACK=1,
   // tracked under drift, with a step disabled (DR-02). Set point 0 keeps its shadow
   // words, apart from the kinds tracking moves when it runs.
-  task automatic test_train_switch();
+  task automatic test_train_switch(int step_en);
     int skip;
     int track;
     skip  = $urandom_range(6);
     track = 0;
     void'($value$plusargs("SKIP=%d", skip));
     void'($value$plusargs("TRACK=%d", track));
-    boot_train(2, 8'hFF);
-    setup_train(1, 8'hFF & ~(1 << skip));
+    boot_train(2, step_en);
+    setup_train(1, step_en & ~(1 << skip));
     train_job(0, 1);
     check_job(0);
     if (track != 0) begin
       ctrl_track_en = 1;
+      allowed_ops   = (16'(1) << CMD_OSC_START) | (16'(1) << CMD_MRR);
       apb_write(REG_CTRL, 32'h2);
       dram.start_drift(2000, 0);
       $display("tracking set point 0 under a drift of 1 tap per 2000 cycles");
@@ -681,7 +682,20 @@
       // Tracking stops before the switch so the end-of-job reads see still words
       apb_write(REG_CTRL, 32'h0);
       repeat (200) @(posedge clk);
+      begin
+        logic [31:0] data;
+        bit          moved;
+        moved = 0;
+        for (int ch = 0; ch < NUM_CH; ch++)
+        for (int lane = 0; lane < L; lane++) begin
+          apb_read(active_addr(ch, lane * SLOTS_PER_LANE + SLOT_WR_OFS), data);
+          $display("ch %0d lane %0d: write DQ offset %0d taps", ch, lane, $signed(data[15:0]));
+          if (data[15:0] != 16'h0) moved = 1;
+        end
+        if (!moved) fail("tracking moved no write DQ offset before the switch");
+      end
       ctrl_track_en = 0;
+      allowed_ops   = '0;
     end else begin
       repeat ($urandom_range(2000, 200)) @(posedge clk);
     end
@@ -702,11 +716,11 @@
 
   // Switches among four trained set points: restore MRWs, the DRAM's Vrefs and the words
   // no closing pass moves (DR-03)
-  task automatic test_train_restore();
+  task automatic test_train_restore(int step_en);
     int sets;
     int current;
     sets = (NUM_FSP < 4) ? NUM_FSP : 4;
-    boot_train(sets, 8'hFF);
+    boot_train(sets, step_en);
     for (int f = 0; f < sets; f++) begin
       train_job(f, f == 0);
       check_job(f);
@@ -771,6 +785,8 @@
     end
   endtask
 
+  int tr_geometry_steps[3] = '{0, 3, 5};
+
   // The device model's windows against the C routine's, for many channel seeds and every
   // Vref code, so the two readings of the geometry agree before any training uses them
   task automatic test_dram_geometry();
@@ -809,8 +825,6 @@
     $display("dram_geometry: %0d windows compared", checked);
   endtask
 
-  int tr_geometry_steps[3] = '{0, 3, 5};
-
   task automatic train_tests(input string name, output bit ran);
     int steps;
     ran = 1'b1;
@@ -836,8 +850,8 @@
       "train_narrow": test_train_corner(1);
       "train_no_eye": test_train_corner(2);
       "train_stall": test_train_stall(steps);
-      "train_switch": test_train_switch();
-      "train_restore": test_train_restore();
+      "train_switch": test_train_switch(steps);
+      "train_restore": test_train_restore(steps);
       "train_time": test_train_time();
       "train_centring": test_train_centring(steps);
       "dram_geometry": test_dram_geometry();
