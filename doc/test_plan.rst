@@ -124,9 +124,11 @@ as a hit when every trained delay is within 2 taps, and the target is 95%.
 Misses are listed by channel seed in ``centering.txt``. It is kept out of
 ``make test`` because the runs do not fit in that target's time.
 
-Until the sequencer runs every step, the training tests other than
-train_gate and the gate-only train_stall are listed as expected failures,
-and neither ``train_time`` nor ``make centering`` has produced a figure.
+The tests with a 2D step, a per-bit search that needs a rescan, or the
+oscillator step's closing pass are listed as expected failures until the
+design does what the specification asks there. Partial trainings without
+those steps run as ordinary tests (``+STEPS=2f``), so the switch, restore
+and straddle cases are exercised meanwhile.
 
 Device and channel model
 ------------------------
