@@ -44,17 +44,17 @@ module mrw_apb_regs
     input  logic                       drv_regs_delta_sat,
 
     // Trim store
-    output logic                    regs_store_req,
-    output logic                    regs_store_we,
-    output logic       [  CH_W-1:0] regs_store_ch,
-    output logic       [ FSP_W-1:0] regs_store_fsp,
-    output logic       [SLOT_W-1:0] regs_store_slot,
-    output trim_data_t              regs_store_wdata,
-    input  logic                    store_regs_ack,
-    input  trim_data_t              store_regs_rdata,
-    input  logic                    store_regs_ue,
+    output logic                     regs_store_req,
+    output logic                     regs_store_we,
+    output logic       [   CH_W-1:0] regs_store_ch,
+    output logic       [  FSP_W-1:0] regs_store_fsp,
+    output logic       [ SLOT_W-1:0] regs_store_slot,
+    output trim_data_t               regs_store_wdata,
+    input  logic                     store_regs_ack,
+    input  trim_data_t               store_regs_rdata,
+    input  logic                     store_regs_ue,
     input  logic       [  SBE_W-1:0] store_regs_sbe_count,
-    input  logic                    store_init_done,
+    input  logic                     store_init_done,
     output logic       [SCRUB_W-1:0] regs_store_scrub_interval,
 
     // DFI control
@@ -310,12 +310,12 @@ module mrw_apb_regs
   // ---------------------------------------------------------------------
   // MR AND DEFAULT TABLES
   // ---------------------------------------------------------------------
-  trim_data_t             table_read_data;
-  logic                   table_read_ue;
-  logic                   table_read;
-  logic                   table_sel_dflt;
-  logic       [INC_W-1:0] dflt_sbe_increment;
-  logic       [INC_W-1:0] mrt_sbe_increment;
+  trim_data_t               table_read_data;
+  logic                     table_read_ue;
+  logic                     table_read;
+  logic                     table_sel_dflt;
+  logic       [  INC_W-1:0] dflt_sbe_increment;
+  logic       [  INC_W-1:0] mrt_sbe_increment;
   logic       [SCRUB_W-1:0] scrub_interval_q;
 
   assign table_read     = read_fire && (decode_q.region inside {RGN_MRT, RGN_DFLT});
@@ -326,28 +326,28 @@ module mrw_apb_regs
       .INC_W  (INC_W),
       .SCRUB_W(SCRUB_W)
   ) u_cfg_tables (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .regs_tbl_sel_dflt    (table_sel_dflt),
-      .regs_tbl_fsp         (decode_q.fsp),
-      .regs_tbl_index       (decode_q.index),
-      .regs_tbl_rd          (table_read),
-      .regs_tbl_wr          (write_table),
-      .regs_tbl_wdata       (apb_pwdata[TRIM_DATA_W-1:0]),
-      .tbl_regs_rd_data     (table_read_data),
-      .tbl_regs_rd_ue       (table_read_ue),
-      .eng_regs_mrt_rd_valid(eng_regs_mrt_rd_valid),
-      .eng_regs_mrt_rd_idx  (eng_regs_mrt_rd_idx),
-      .regs_eng_mrt_rd_data (regs_eng_mrt_rd_data),
-      .dfi_regs_active_fsp  (dfi_regs_active_fsp),
-      .regs_drv_dflt        (regs_drv_dflt),
-      .regs_drv_dflt_ue     (regs_drv_dflt_ue),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_tbl_sel_dflt      (table_sel_dflt),
+      .regs_tbl_fsp           (decode_q.fsp),
+      .regs_tbl_index         (decode_q.index),
+      .regs_tbl_rd            (table_read),
+      .regs_tbl_wr            (write_table),
+      .regs_tbl_wdata         (apb_pwdata[TRIM_DATA_W-1:0]),
+      .tbl_regs_rd_data       (table_read_data),
+      .tbl_regs_rd_ue         (table_read_ue),
+      .eng_regs_mrt_rd_valid  (eng_regs_mrt_rd_valid),
+      .eng_regs_mrt_rd_idx    (eng_regs_mrt_rd_idx),
+      .regs_eng_mrt_rd_data   (regs_eng_mrt_rd_data),
+      .dfi_regs_active_fsp    (dfi_regs_active_fsp),
+      .regs_drv_dflt          (regs_drv_dflt),
+      .regs_drv_dflt_ue       (regs_drv_dflt_ue),
       .regs_tbl_scrub_interval(scrub_interval_q),
-      .safe_regs_fault      (safe_regs_fault),
-      .regs_safe_mrt_ue     (regs_safe_mrt_ue),
-      .regs_safe_dflt_ue    (regs_safe_dflt_ue),
-      .tbl_regs_dflt_sbe_inc(dflt_sbe_increment),
-      .tbl_regs_mrt_sbe_inc (mrt_sbe_increment)
+      .safe_regs_fault        (safe_regs_fault),
+      .regs_safe_mrt_ue       (regs_safe_mrt_ue),
+      .regs_safe_dflt_ue      (regs_safe_dflt_ue),
+      .tbl_regs_dflt_sbe_inc  (dflt_sbe_increment),
+      .tbl_regs_mrt_sbe_inc   (mrt_sbe_increment)
   );
 
   // ---------------------------------------------------------------------
@@ -442,7 +442,7 @@ module mrw_apb_regs
         train_status_q.timeout    <= 1'b1;
         train_status_q.timeout_ch <= filt_regs_drain_ch;
       end else if (dfi_regs_job_end) begin
-        train_status_q.timeout    <= (dfi_regs_job_status == JOB_TIMEOUT);
+        train_status_q.timeout <= (dfi_regs_job_status == JOB_TIMEOUT);
         train_status_q.timeout_ch <= (dfi_regs_job_status == JOB_TIMEOUT) ? dfi_regs_timeout_ch : '0;
       end
     end

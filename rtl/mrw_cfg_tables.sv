@@ -207,25 +207,25 @@ module mrw_cfg_tables
   localparam logic [FSP_W-1:0] LAST_FSP = FSP_W'(NUM_FSP - 1);
   localparam logic [KIND_W-1:0] LAST_KIND = KIND_W'(NUM_KINDS - 1);
 
-  logic     [  SCRUB_W-1:0] scrub_wait_q;  // cycles since the last step started
-  logic                     scrub_in_dflt_q;
-  logic     [MRT_IDX_W-1:0] scrub_entry_q;
-  logic     [    FSP_W-1:0] scrub_fsp_q;
-  logic     [   KIND_W-1:0] scrub_kind_q;
-  logic     [  SCRUB_W-1:0] scrub_gap;
-  logic                     scrub_step;
-  logic                     scrub_wrap;
-  trim_cw_t                 scrub_read_cw;
+  logic       [  SCRUB_W-1:0] scrub_wait_q;  // cycles since the last step started
+  logic                       scrub_in_dflt_q;
+  logic       [MRT_IDX_W-1:0] scrub_entry_q;
+  logic       [    FSP_W-1:0] scrub_fsp_q;
+  logic       [   KIND_W-1:0] scrub_kind_q;
+  logic       [  SCRUB_W-1:0] scrub_gap;
+  logic                       scrub_step;
+  logic                       scrub_wrap;
+  trim_cw_t                   scrub_read_cw;
   /* verilator lint_off UNUSEDSIGNAL */  // the scrub needs the codeword, not the data
-  trim_data_t               scrub_read_data;
+  trim_data_t                 scrub_read_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  trim_cw_t                 scrub_fixed_cw;
-  logic                     scrub_single_raw;
-  logic                     scrub_double_raw;
-  logic                     scrub_mrt_single;
-  logic                     scrub_mrt_double;
-  logic                     scrub_dflt_single;
-  logic                     scrub_dflt_double;
+  trim_cw_t                   scrub_fixed_cw;
+  logic                       scrub_single_raw;
+  logic                       scrub_double_raw;
+  logic                       scrub_mrt_single;
+  logic                       scrub_mrt_double;
+  logic                       scrub_dflt_single;
+  logic                       scrub_dflt_double;
 
   assign scrub_gap  = (regs_tbl_scrub_interval < SCRUB_MIN_GAP) ? SCRUB_MIN_GAP
                                                                 : regs_tbl_scrub_interval;

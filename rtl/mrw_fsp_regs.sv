@@ -17,10 +17,10 @@ module mrw_fsp_regs
     output logic [      31:0] fsp_regs_rd_data,
 
     // Engine configuration
-    input  logic [FSP_W-1:0] dfi_regs_active_fsp,
-    input  logic             regs_fsp_track_en,
-    input  logic             regs_fsp_gate_track_en,
-    output fsp_cfg_t         regs_eng_cfg
+    input  logic     [FSP_W-1:0] dfi_regs_active_fsp,
+    input  logic                 regs_fsp_track_en,
+    input  logic                 regs_fsp_gate_track_en,
+    output fsp_cfg_t             regs_eng_cfg
 );
 
   // ---------------------------------------------------------------------
@@ -42,7 +42,7 @@ module mrw_fsp_regs
     logic [15:0]          osc_runtime;
     logic [23:0]          osc_k;
     logic [7:0]           scan_points;
-    logic [1:0]           pattern;        // 3 reads back as written and acts as 0
+    logic [1:0]           pattern;         // 3 reads back as written and acts as 0
     vref_grid_t           rd_vref;
     vref_grid_t           wr_vref;
     logic [14:0]          osc_window;
@@ -142,7 +142,7 @@ module mrw_fsp_regs
             endcase
           end else begin
             unique case (regs_fsp_word)
-              W_RATE: fsp_regs_q[f].rate <= regs_fsp_wdata[12:0];
+              W_RATE:       fsp_regs_q[f].rate <= regs_fsp_wdata[12:0];
               W_TRAIN_CFG: begin
                 fsp_regs_q[f].step_en <= regs_fsp_wdata[7:0];
                 fsp_regs_q[f].passes  <= regs_fsp_wdata[10:8];
@@ -165,7 +165,7 @@ module mrw_fsp_regs
                 fsp_regs_q[f].track_interval <= regs_fsp_wdata[15:0];
                 fsp_regs_q[f].osc_runtime    <= regs_fsp_wdata[31:16];
               end
-              default: fsp_regs_q[f].osc_k <= regs_fsp_wdata[23:0];
+              default:      fsp_regs_q[f].osc_k <= regs_fsp_wdata[23:0];
             endcase
           end
         end

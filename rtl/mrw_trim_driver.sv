@@ -32,11 +32,11 @@ module mrw_trim_driver
     output logic              drv_dfi_mirror_idle,
 
     // REGISTERS
-    input  trim_data_t [NUM_KINDS-1:0] regs_drv_dflt,
-    input  logic       [NUM_KINDS-1:0] regs_drv_dflt_ue,
-    input  logic       [     CH_W-1:0] regs_drv_rd_ch,
-    input  logic       [   SLOT_W-1:0] regs_drv_rd_slot,
-    output trim_data_t                 drv_regs_rd_data,
+    input  trim_data_t [  NUM_KINDS-1:0] regs_drv_dflt,
+    input  logic       [  NUM_KINDS-1:0] regs_drv_dflt_ue,
+    input  logic       [       CH_W-1:0] regs_drv_rd_ch,
+    input  logic       [     SLOT_W-1:0] regs_drv_rd_slot,
+    output trim_data_t                   drv_regs_rd_data,
     output logic       [SBE_COUNT_W-1:0] drv_regs_sbe_count,
     output logic                         drv_regs_delta_sat,
 
@@ -75,8 +75,11 @@ module mrw_trim_driver
   localparam int unsigned STEP_W = 4;
   localparam int unsigned CH_COUNT_W = $clog2(WORDS + 1);
   // At least one bit above the output, so the clamp compare is never constant
-  localparam int unsigned SUM_COUNT_W = ($clog2(NUM_CH * WORDS + 1) > SBE_COUNT_W) ?
-      $clog2(NUM_CH * WORDS + 1) : SBE_COUNT_W + 1;
+  localparam int unsigned SUM_COUNT_W = ($clog2(
+      NUM_CH * WORDS + 1
+  ) > SBE_COUNT_W) ? $clog2(
+      NUM_CH * WORDS + 1
+  ) : SBE_COUNT_W + 1;
   localparam int unsigned SBE_COUNT_MAX = (1 << SBE_COUNT_W) - 1;
 
   localparam logic signed [TAP_SUM_W-1:0] TAPS = TAP_SUM_W'(TAPS_PER_UI);
@@ -132,7 +135,7 @@ module mrw_trim_driver
     logic signed [TAP_SUM_W-1:0] tap_sum;
     logic        [          7:0] ui;
     delay_t                      result;
-    ui        = word[15:8];
+    ui = word[15:8];
     saturated = 1'b0;
     tap_sum = $signed({2'b00, word[7:0]}) +
         $signed({{(TAP_SUM_W - STEP_W) {step[STEP_W-1]}}, step});
@@ -176,16 +179,16 @@ module mrw_trim_driver
   // ---------------------------------------------------------------------
   // ACTIVE WORDS AND DECODERS
   // ---------------------------------------------------------------------
-  trim_cw_t                           active_cw_q [NUM_CH][WORDS];
-  logic       [NUM_CH-1:0][WORDS-1:0] dirty_q;
-  logic       [NUM_CH-1:0][WORDS-1:0] poison_q;  // uncorrectable since the last load
+  trim_cw_t active_cw_q[NUM_CH][WORDS];
+  logic [NUM_CH-1:0][WORDS-1:0] dirty_q;
+  logic [NUM_CH-1:0][WORDS-1:0] poison_q;  // uncorrectable since the last load
 
-  trim_cw_t   [NUM_CH-1:0][WORDS-1:0] word_raw;
+  trim_cw_t [NUM_CH-1:0][WORDS-1:0] word_raw;
   trim_data_t [NUM_CH-1:0][WORDS-1:0] word_data;
-  trim_cw_t   [NUM_CH-1:0][WORDS-1:0] word_cw;
-  logic       [NUM_CH-1:0][WORDS-1:0] word_single;
-  logic       [NUM_CH-1:0][WORDS-1:0] word_double;
-  logic       [NUM_CH-1:0][WORDS-1:0] word_bad;
+  trim_cw_t [NUM_CH-1:0][WORDS-1:0] word_cw;
+  logic [NUM_CH-1:0][WORDS-1:0] word_single;
+  logic [NUM_CH-1:0][WORDS-1:0] word_double;
+  logic [NUM_CH-1:0][WORDS-1:0] word_bad;
 
   // A poisoned word stays bad even if a further upset makes it look correctable,
   // because its correction would then write wrong data.
@@ -256,9 +259,9 @@ module mrw_trim_driver
           end
           if (eng_drv_delta.gate) begin
             delta_delay_in[0] = word_data[ch][word_index(lane, SLOT_GATE)];
-            delta_ofs_in      = word_data[ch][word_index(lane, SLOT_GATE_OFS)];
-            delta_lane_bad    = word_bad[ch][word_index(lane, SLOT_GATE)]
-                                || word_bad[ch][word_index(lane, SLOT_GATE_OFS)];
+            delta_ofs_in = word_data[ch][word_index(lane, SLOT_GATE_OFS)];
+            delta_lane_bad = word_bad[ch][word_index(lane, SLOT_GATE)] ||
+                word_bad[ch][word_index(lane, SLOT_GATE_OFS)];
           end else begin
             delta_ofs_in   = word_data[ch][word_index(lane, SLOT_WR_OFS)];
             delta_lane_bad = word_bad[ch][word_index(lane, SLOT_WR_OFS)];
@@ -404,8 +407,8 @@ module mrw_trim_driver
                            && (store_drv_bulk_slot == WORD_SLOT[w]);
 
         word_next[ch][w] = word_cw[ch][w];
-        word_en[ch][w]   = 1'b1;
-        changed          = 1'b0;
+        word_en[ch][w] = 1'b1;
+        changed = 1'b0;
         if (load_ch[ch]) begin
           word_next[ch][w] = dflt_cw[kind];
         end else if (bulk_hit) begin
@@ -635,9 +638,9 @@ module mrw_trim_driver
   // Every corrected word counts. The sum over all words is split into a count
   // per channel and a total, one register stage each, to keep the adder tree
   // off the decoders' path. A poisoned word is not corrected.
-  logic [NUM_CH-1:0][CH_COUNT_W-1:0] sbe_ch_count;
-  logic [NUM_CH-1:0][CH_COUNT_W-1:0] sbe_ch_count_q;
-  logic [ SUM_COUNT_W-1:0]            sbe_sum;
+  logic [     NUM_CH-1:0][CH_COUNT_W-1:0] sbe_ch_count;
+  logic [     NUM_CH-1:0][CH_COUNT_W-1:0] sbe_ch_count_q;
+  logic [SUM_COUNT_W-1:0]                 sbe_sum;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -657,7 +660,7 @@ module mrw_trim_driver
       sbe_ch_count_q     <= '0;
       drv_regs_sbe_count <= '0;
     end else begin
-      sbe_ch_count_q     <= sbe_ch_count;
+      sbe_ch_count_q <= sbe_ch_count;
       drv_regs_sbe_count <= (sbe_sum > SUM_COUNT_W'(SBE_COUNT_MAX)) ? SBE_COUNT_W'(SBE_COUNT_MAX)
                                                                     : SBE_COUNT_W'(sbe_sum);
     end

@@ -32,15 +32,15 @@ module mrw_trim_store
     output logic     [NUM_CH-1:0]             store_drv_mir_ready,
 
     // APB SHADOW WINDOW
-    input  logic                    regs_store_req,
-    input  logic                    regs_store_we,
-    input  logic       [  CH_W-1:0] regs_store_ch,
-    input  logic       [ FSP_W-1:0] regs_store_fsp,
-    input  logic       [SLOT_W-1:0] regs_store_slot,
-    input  trim_data_t              regs_store_wdata,
-    output logic                    store_regs_ack,
-    output trim_data_t              store_regs_rdata,
-    output logic                    store_regs_ue,
+    input  logic                         regs_store_req,
+    input  logic                         regs_store_we,
+    input  logic       [       CH_W-1:0] regs_store_ch,
+    input  logic       [      FSP_W-1:0] regs_store_fsp,
+    input  logic       [     SLOT_W-1:0] regs_store_slot,
+    input  trim_data_t                   regs_store_wdata,
+    output logic                         store_regs_ack,
+    output trim_data_t                   store_regs_rdata,
+    output logic                         store_regs_ue,
     output logic       [SBE_COUNT_W-1:0] store_regs_sbe_count,
 
     // SCRUBBER
@@ -181,21 +181,21 @@ module mrw_trim_store
   // write can land between the read and the write-back and be undone by it.
   localparam logic [SCRUB_W-1:0] SCRUB_MIN_GAP = SCRUB_W'(3);
 
-  logic [ SCRUB_W-1:0] scrub_wait_q;  // cycles since the last step started
-  logic [   FSP_W-1:0] scrub_fsp_q;
-  logic [  SLOT_W-1:0] scrub_slot_q;
-  logic [  ADDR_W-1:0] scrub_rd_addr_q;
-  logic [   FSP_W-1:0] scrub_rd_fsp_q;
-  logic [  SLOT_W-1:0] scrub_rd_slot_q;
-  logic [ SCRUB_W-1:0] scrub_gap;
-  logic                scrub_due;
-  logic                scrub_issue;
-  logic                scrub_last;
-  logic                apb_scrub_spent_q;
+  logic [SCRUB_W-1:0] scrub_wait_q;  // cycles since the last step started
+  logic [  FSP_W-1:0] scrub_fsp_q;
+  logic [ SLOT_W-1:0] scrub_slot_q;
+  logic [ ADDR_W-1:0] scrub_rd_addr_q;
+  logic [  FSP_W-1:0] scrub_rd_fsp_q;
+  logic [ SLOT_W-1:0] scrub_rd_slot_q;
+  logic [SCRUB_W-1:0] scrub_gap;
+  logic               scrub_due;
+  logic               scrub_issue;
+  logic               scrub_last;
+  logic               apb_scrub_spent_q;
 
   assign scrub_gap  = (regs_store_scrub_interval < SCRUB_MIN_GAP) ? SCRUB_MIN_GAP
                                                                   : regs_store_scrub_interval;
-  assign scrub_due  = (regs_store_scrub_interval != '0) && (scrub_wait_q >= scrub_gap);
+  assign scrub_due = (regs_store_scrub_interval != '0) && (scrub_wait_q >= scrub_gap);
   assign scrub_last = (scrub_slot_q == LAST_SLOT) && (scrub_fsp_q == LAST_FSP);
 
   // Every higher client must leave every bank free, and no repair may be due in
@@ -308,19 +308,19 @@ module mrw_trim_store
   trim_data_t [NUM_CH-1:0]             dec_data;
   logic       [NUM_CH-1:0]             dec_single;
   logic       [NUM_CH-1:0]             dec_double;
-  logic     [NUM_CH-1:0]             apb_target;
-  logic     [NUM_CH-1:0]             bank_sweep;
-  logic     [NUM_CH-1:0]             bank_repair;
-  logic     [NUM_CH-1:0]             bank_bulk;
-  logic     [NUM_CH-1:0]             bank_mirror;
-  logic     [NUM_CH-1:0]             bank_scrub;
-  logic     [NUM_CH-1:0]             bank_scrub_wb;
-  logic     [NUM_CH-1:0]             bank_apb;
-  logic     [NUM_CH-1:0]             ram_en;
-  logic     [NUM_CH-1:0]             ram_we;
-  logic     [NUM_CH-1:0][ADDR_W-1:0] ram_addr;
-  trim_cw_t [NUM_CH-1:0]             ram_wdata;
-  trim_cw_t [NUM_CH-1:0]             ram_rdata;
+  logic       [NUM_CH-1:0]             apb_target;
+  logic       [NUM_CH-1:0]             bank_sweep;
+  logic       [NUM_CH-1:0]             bank_repair;
+  logic       [NUM_CH-1:0]             bank_bulk;
+  logic       [NUM_CH-1:0]             bank_mirror;
+  logic       [NUM_CH-1:0]             bank_scrub;
+  logic       [NUM_CH-1:0]             bank_scrub_wb;
+  logic       [NUM_CH-1:0]             bank_apb;
+  logic       [NUM_CH-1:0]             ram_en;
+  logic       [NUM_CH-1:0]             ram_we;
+  logic       [NUM_CH-1:0][ADDR_W-1:0] ram_addr;
+  trim_cw_t   [NUM_CH-1:0]             ram_wdata;
+  trim_cw_t   [NUM_CH-1:0]             ram_rdata;
 
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -467,13 +467,13 @@ module mrw_trim_store
   // ---------------------------------------------------------------------
   // DECODE AND REPORT
   // ---------------------------------------------------------------------
-  logic       [NUM_CH-1:0] bank_read;
-  logic                    apb_read;
-  logic                    bulk_defined;
-  logic [SBE_COUNT_W-1:0]  sbe_count;
-  ue_report_t              ue_next;
-  trim_data_t              apb_rdata;
-  logic                    apb_ue;
+  logic       [     NUM_CH-1:0] bank_read;
+  logic                         apb_read;
+  logic                         bulk_defined;
+  logic       [SBE_COUNT_W-1:0] sbe_count;
+  ue_report_t                   ue_next;
+  trim_data_t                   apb_rdata;
+  logic                         apb_ue;
 
   assign apb_read     = apb_rd_q && !apb_rd_we_q;
   assign bulk_defined = (slot_kind(bulk_rd_slot_q) != KIND_NONE);

@@ -202,37 +202,53 @@ module mrw_trim_driver_chk
     // The bus takes a word's value one cycle after the word, so a tainted word
     // must leave its output unchanged in the next cycle.
     a_poison_ca :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        armed_q && tainted_d1_q[ch][word_index(0, SLOT_CA_DLY)] |-> $stable(trim_ca_dly[ch]))
+    assert property (@(posedge clk) disable iff (!rst_n) armed_q && tainted_d1_q[ch][word_index(
+        0, SLOT_CA_DLY
+    )] |-> $stable(
+        trim_ca_dly[ch]
+    ))
     else $error("trim bus CA delay of channel %0d took a poisoned word", ch);
 
     for (genvar l = 0; l < LANES_PER_CH; l++) begin : g_lane
       a_poison_wl :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          armed_q && tainted_d1_q[ch][word_index(l, SLOT_WL_DQS)] |-> $stable(trim_wl_dqs[ch][l]))
+      assert property (@(posedge clk) disable iff (!rst_n) armed_q && tainted_d1_q[ch][word_index(
+          l, SLOT_WL_DQS
+      )] |-> $stable(
+          trim_wl_dqs[ch][l]
+      ))
       else $error("trim bus WL DQS of channel %0d lane %0d took a poisoned word", ch, l);
 
       a_poison_gate :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          armed_q && tainted_d1_q[ch][word_index(l, SLOT_GATE)] |-> $stable(trim_gate[ch][l]))
+      assert property (@(posedge clk) disable iff (!rst_n) armed_q && tainted_d1_q[ch][word_index(
+          l, SLOT_GATE
+      )] |-> $stable(
+          trim_gate[ch][l]
+      ))
       else $error("trim bus gate of channel %0d lane %0d took a poisoned word", ch, l);
 
       a_poison_rd_vref :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          armed_q && tainted_d1_q[ch][word_index(l, SLOT_RD_VREF)] |-> $stable(trim_rd_vref[ch][l]))
+      assert property (@(posedge clk) disable iff (!rst_n) armed_q && tainted_d1_q[ch][word_index(
+          l, SLOT_RD_VREF
+      )] |-> $stable(
+          trim_rd_vref[ch][l]
+      ))
       else $error("trim bus read Vref of channel %0d lane %0d took a poisoned word", ch, l);
 
       for (genvar b = 0; b < DQ_PER_LANE; b++) begin : g_bit
         a_poison_rd_dq :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            armed_q && tainted_d1_q[ch][word_index(l, SLOT_RD_DQ0 + b)]
-            |-> $stable(trim_rd_dq[ch][l][b]))
+        assert property (@(posedge clk) disable iff (!rst_n) armed_q && tainted_d1_q[ch][word_index(
+            l, SLOT_RD_DQ0+b
+        )] |-> $stable(
+            trim_rd_dq[ch][l][b]
+        ))
         else $error("trim bus read DQ %0d of channel %0d lane %0d took a poisoned word", b, ch, l);
 
         a_poison_wr_dq :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            armed_q && tainted_d1_q[ch][word_index(l, SLOT_WR_DQ0 + b)]
-            |-> $stable(trim_wr_dq[ch][l][b]))
+        assert property (@(posedge clk) disable iff (!rst_n) armed_q && tainted_d1_q[ch][word_index(
+            l, SLOT_WR_DQ0+b
+        )] |-> $stable(
+            trim_wr_dq[ch][l][b]
+        ))
         else $error("trim bus write DQ %0d of channel %0d lane %0d took a poisoned word", b, ch, l);
       end
     end

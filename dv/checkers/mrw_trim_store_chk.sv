@@ -57,8 +57,15 @@ module mrw_trim_store_chk
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_bank
     a_one_client :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {bank_sweep[ch], bank_repair[ch], bank_bulk[ch], bank_mirror[ch], bank_scrub[ch],
-         bank_scrub_wb[ch], bank_apb[ch]}
+        {
+          bank_sweep[ch],
+          bank_repair[ch],
+          bank_bulk[ch],
+          bank_mirror[ch],
+          bank_scrub[ch],
+          bank_scrub_wb[ch],
+          bank_apb[ch]
+        }
     ))
     else $error("bank %0d serves more than one client", ch);
   end
@@ -262,14 +269,17 @@ module mrw_trim_store_chk
     else $error("ch %0d repair arrived in a scrub write-back cycle", ch);
 
     a_scrub_writeback :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        scrub_q && correctable(ram_rdata[ch]) |-> ram_en[ch] && ram_we[ch]
-        && ram_addr[ch] == scrub_addr_q && ram_wdata[ch] == corrected(ram_rdata[ch]))
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_q && correctable(
+        ram_rdata[ch]
+    ) |-> ram_en[ch] && ram_we[ch] && ram_addr[ch] == scrub_addr_q && ram_wdata[ch] == corrected(
+        ram_rdata[ch]
+    ))
     else $error("ch %0d scrub did not write back the corrected word", ch);
 
     a_scrub_clean_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        scrub_q && !correctable(ram_rdata[ch]) |-> !ram_en[ch])
+    assert property (@(posedge clk) disable iff (!rst_n) scrub_q && !correctable(
+        ram_rdata[ch]
+    ) |-> !ram_en[ch])
     else $error("ch %0d scrub wrote a word without a single-bit error", ch);
 
     c_scrub_writeback :
