@@ -82,6 +82,21 @@ module mrw_drift_step_fv
     if (started_q && eng_drv_delta.valid) assert (step != 0);
   end
 
+  // REQUESTS
+  // One channel is measured at a time, only after a cycle with TRACK_EN set and
+  // no handshake or abort, and the sequencer is asked only for that channel.
+  logic run_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    run_q <= regs_eng_cfg.track_en && !dfi_eng_hs_busy && !safe_eng_abort && rst_n;
+  end
+
+  always_comb begin
+    if (started_q) assert ((eng_dfi_phyupd_req & (eng_dfi_phyupd_req - 1'b1)) == '0);
+    if (started_q && eng_dfi_phyupd_req != '0) assert (run_q);
+    if (started_q && drift_seq_osc_req) assert (eng_dfi_phyupd_req[drift_seq_osc_ch]);
+  end
+
   // REACHABILITY OF BOTH LIMITS
   always_comb begin
     if (started_q) cover (eng_drv_delta.valid && eng_drv_delta.gate && step > 0);
