@@ -177,13 +177,19 @@ Checks
 The bound DFI checker asserts that every lane operation lands in an open
 window of its channel with a step of -4 to +4 (±1 for the gate, never 0),
 that ``dfi_phyupd_req`` is high only two cycles after ``TRACK_EN`` was, that
-every command first offered outside a handshake finds its channel's window
-open, and that each phyupd time-out is reported once. The proof
+the tracker requests one channel at a time, that every command first
+offered outside a handshake finds its channel's window open, and that each
+phyupd time-out is reported once. The proof
 ``drift_step`` (SymbiYosys, unbounded by PDR) shows on the tracker alone, at
 ``NUM_CH = 1`` and ``LANES_PER_CH = 1`` with every input free, that every
-lane operation has a step of -4 to +4, not 0, and an open window, and its
-cover task reaches gate steps of both signs and write steps of +4 and -4
-within 40 cycles.
+lane operation has a step of -4 to +4, not 0, and an open window, that the
+phyupd request is raised only after a cycle in which tracking ran and on
+one channel at a time, and that the sequencer is asked only for the
+requested channel. Its cover task reaches gate steps of both signs and
+write steps of +4 and -4 within 40 cycles. The bound checker carries the
+same step, window, TRACK_EN and one-request rules as concurrent assertions
+for simulation. The last rule (sequencer request only for the requested
+channel) is proved only, because the checker sits outside the engines.
 
 Decisions not fixed by the specification
 ----------------------------------------
