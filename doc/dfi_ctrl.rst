@@ -174,7 +174,9 @@ Port                        Dir Width        Meaning
 ``eng_cmd_req``             in  23
 ``eng_cmd_data``            in  BEAT_W
 ``rec_eng_cmd_ready``       out 1            ``cmd_req_ready`` as the engines see it
-``cmd_req_ready``           in  1            from the port
+``filt_rec_cmd_ready``      in  1            ready of the port gated by the response filter's hold
+``filt_rec_stop``           in  1            pulse, the engines were stopped
+``filt_rec_block``          in  1            the offer is held back this cycle
 ``rec_cmd_sel``             out 1            the port shows the unit's command
 ``rec_cmd_valid``           out 1
 ``rec_cmd_req``             out 23
@@ -198,6 +200,14 @@ Once engine A's offer is gone while the copy waits, the copy is marked as
 orphaned. While an orphaned copy or a recovery MRW is on the port,
 ``rec_eng_cmd_ready`` is held low, so an engine that starts a new job after a
 fault clear never takes the transfer of a command that is not its own.
+
+Offer priority on the port is the held copy, then the FIFO_WR finish, then
+a recovery MRW. FIFO_WR finish: after a stop, if beat 0 of a FIFO_WR was
+taken and beat 1 is neither held nor offered by engine A, the unit offers
+beat 1 itself (FIFO_WR, same channel, ``cmd_req_last`` set, zero data) ahead
+of every other command, and the recovery MRWs wait for it. An offer that
+the response filter holds back is not on the port, so it does not load the
+hold register and does not run the offer timer.
 
 Sequence. After ``dfi_rec_start`` the unit reads the CBT_EXIT, WL_EXIT,
 CA_VREF and WR_VREF entries into four entry registers (four reads on
@@ -319,8 +329,6 @@ Decisions not fixed by the specification
   ``TRAIN_ERR``. It is not reported again after a step-limit timeout.
 * The recovery timer also covers the wait for an earlier offer, and counts
   from the start pulse.
-* A two-beat command cut between its beats at an abort is not completed. The
-  engines issue only single-beat commands today.
 * ``dfi_regs_hs_fsp`` shows the low three bits of the sampled index, also for
   an out-of-range index.
 * After a phyupd timeout the channel waits for the tracker to drop its
