@@ -12,20 +12,20 @@ module mrw_seq_issue
     input logic safe_eng_abort,
 
     // SEQUENCER REQUESTS
-    input  logic                    seq_issue_stop,         // step limit: drop the probe
-    input  logic       [  CH_W-1:0] seq_issue_ch,
-    input  logic       [       7:0] seq_issue_settle,
-    input  logic       [       2:0] seq_issue_passes,
-    input  trim_wr_t                seq_issue_twr,          // single trim write
-    input  logic                    seq_issue_cmd_valid,    // single command
-    input  cmd_req_t                seq_issue_cmd,
-    input  logic                    seq_issue_probe_start,
-    input  cmd_op_e                 seq_issue_probe_cmd,
-    input  uc_units_e               seq_issue_probe_units,
-    input  logic       [       4:0] seq_issue_probe_offset,
-    output logic                    issue_seq_cmd_taken,
-    output logic                    issue_seq_cmd_busy,
-    output logic                    issue_seq_probe_done,
+    input  logic                 seq_issue_stop,          // step limit: drop the probe
+    input  logic      [CH_W-1:0] seq_issue_ch,
+    input  logic      [     7:0] seq_issue_settle,
+    input  logic      [     2:0] seq_issue_passes,
+    input  trim_wr_t             seq_issue_twr,           // single trim write
+    input  logic                 seq_issue_cmd_valid,     // single command
+    input  cmd_req_t             seq_issue_cmd,
+    input  logic                 seq_issue_probe_start,
+    input  cmd_op_e              seq_issue_probe_cmd,
+    input  uc_units_e            seq_issue_probe_units,
+    input  logic      [     4:0] seq_issue_probe_offset,
+    output logic                 issue_seq_cmd_taken,
+    output logic                 issue_seq_cmd_busy,
+    output logic                 issue_seq_probe_done,
 
     // EYE SEARCH
     input  logic                   eye_seq_probe_uniform,
@@ -45,14 +45,14 @@ module mrw_seq_issue
     input  logic [NUM_UNITS-1:0] pat_seq_unit_pass,
 
     // PORTS
-    input  logic                 cmd_req_ready,
-    input  logic                 cmd_rsp_valid,
-    input  logic [     CH_W-1:0] cmd_rsp_ch,
-    input  logic                 cmd_rsp_last,
-    output logic                 eng_cmd_valid,
-    output cmd_req_t             eng_cmd_req,
-    output logic    [BEAT_W-1:0] eng_cmd_data,
-    output trim_wr_t             eng_drv_trim_wr,
+    input  logic                  cmd_req_ready,
+    input  logic                  cmd_rsp_valid,
+    input  logic     [  CH_W-1:0] cmd_rsp_ch,
+    input  logic                  cmd_rsp_last,
+    output logic                  eng_cmd_valid,
+    output cmd_req_t              eng_cmd_req,
+    output logic     [BEAT_W-1:0] eng_cmd_data,
+    output trim_wr_t              eng_drv_trim_wr,
 
     output logic [15:0] issue_seq_signature
 );
@@ -76,19 +76,19 @@ module mrw_seq_issue
   } pass_beat_e;
 
   typedef struct packed {
-    probe_state_e          state;
-    cmd_op_e               cmd;
-    uc_units_e             units;
-    logic [4:0]            offset;
-    logic [NUM_UNITS-1:0]  left;        // units still to write
-    logic [7:0]            settle;
-    logic [PASS_W-1:0]     pass;        // pass of the command on offer
-    pass_beat_e            beat;
-    logic [PASS_W-1:0]     results;
-    logic                  cmd_valid;
-    cmd_req_t              cmd_req;
-    trim_wr_t              trim_wr;
-    logic                  probe_ack;
+    probe_state_e         state;
+    cmd_op_e              cmd;
+    uc_units_e            unit_set;
+    logic [4:0]           offset;
+    logic [NUM_UNITS-1:0] left;       // units still to write
+    logic [7:0]           settle;
+    logic [PASS_W-1:0]    pass;       // pass of the command on offer
+    pass_beat_e           beat;
+    logic [PASS_W-1:0]    results;
+    logic                 cmd_valid;
+    cmd_req_t             cmd_req;
+    trim_wr_t             trim_wr;
+    logic                 probe_ack;
   } issue_ctrl_t;
 
   issue_ctrl_t ctrl_q;
@@ -109,7 +109,7 @@ module mrw_seq_issue
 
   assign cmd_accept = ctrl_q.cmd_valid && cmd_req_ready;
   assign fifo_probe = (ctrl_q.cmd == CMD_FIFO_WR);
-  assign last_pass = (ctrl_q.pass + 1'b1 == seq_issue_passes);
+  assign last_pass  = (ctrl_q.pass + 1'b1 == seq_issue_passes);
 
   // LOWEST UNIT LEFT TO WRITE
   always_comb begin
@@ -124,8 +124,7 @@ module mrw_seq_issue
 
   // COMMAND OF A PASS BEAT
   function automatic cmd_req_t pass_cmd(input cmd_op_e cmd, input pass_beat_e beat,
-                                        input logic odd_pass,
-                                        input logic [CH_W-1:0] ch);
+                                        input logic odd_pass, input logic [CH_W-1:0] ch);
     cmd_req_t req;
     req    = '0;
     req.ch = ch;
@@ -192,14 +191,14 @@ module mrw_seq_issue
     end
     if (seq_issue_cmd_valid) begin
       ctrl_d.cmd_valid = 1'b1;
-      ctrl_d.cmd_req = seq_issue_cmd;
+      ctrl_d.cmd_req   = seq_issue_cmd;
     end
 
     unique case (ctrl_q.state)
       PR_IDLE: begin
         if (seq_issue_probe_start) begin
           ctrl_d.cmd = seq_issue_probe_cmd;
-          ctrl_d.units = seq_issue_probe_units;
+          ctrl_d.unit_set = seq_issue_probe_units;
           ctrl_d.offset = seq_issue_probe_offset;
           ctrl_d.pass = '0;
           ctrl_d.beat = BEAT_FIRST;
@@ -237,7 +236,7 @@ module mrw_seq_issue
             valid: 1'b1,
             mode: TWR_WORD,
             ch: seq_issue_ch,
-            slot: unit_slot(ctrl_q.units, 5'(write_unit), ctrl_q.offset),
+            slot: unit_slot(ctrl_q.unit_set, 5'(write_unit), ctrl_q.offset),
             data: eye_seq_probe_pos[write_unit]
         };
         ctrl_d.left = left_next;
@@ -249,7 +248,7 @@ module mrw_seq_issue
       PR_SETTLE: begin
         if (ctrl_q.settle == '0) begin
           ctrl_d.cmd_valid = 1'b1;
-          ctrl_d.cmd_req = pass_cmd(ctrl_q.cmd, BEAT_FIRST, 1'b0, seq_issue_ch);
+          ctrl_d.cmd_req   = pass_cmd(ctrl_q.cmd, BEAT_FIRST, 1'b0, seq_issue_ch);
           if (fifo_probe) begin
             data_d = pat_seq_wr_data;
             data_en = 1'b1;
@@ -269,7 +268,7 @@ module mrw_seq_issue
           ctrl_d.beat = beat_next;
           if (load_next) begin
             ctrl_d.cmd_valid = 1'b1;
-            ctrl_d.cmd_req = pass_cmd(ctrl_q.cmd, beat_next, pass_next[0], seq_issue_ch);
+            ctrl_d.cmd_req   = pass_cmd(ctrl_q.cmd, beat_next, pass_next[0], seq_issue_ch);
             if (fifo_probe && (beat_next != BEAT_RD)) begin
               data_d = pat_seq_wr_data;
               seq_pat_wr_next = 1'b1;
@@ -305,8 +304,13 @@ module mrw_seq_issue
       seq_pat_wr_next = 1'b0;
       if (cmd_accept && (ctrl_q.cmd_req.op == CMD_FIFO_WR) && !ctrl_q.cmd_req.last) begin
         ctrl_d.cmd_valid = 1'b1;
-        ctrl_d.cmd_req = '{ch: ctrl_q.cmd_req.ch, op: CMD_FIFO_WR, mr_addr: '0, mr_opcode: '0,
-                           last: 1'b1};
+        ctrl_d.cmd_req = '{
+            ch: ctrl_q.cmd_req.ch,
+            op: CMD_FIFO_WR,
+            mr_addr: '0,
+            mr_opcode: '0,
+            last: 1'b1
+        };
         data_d = '0;
         data_en = 1'b1;
       end else if (cmd_accept) begin

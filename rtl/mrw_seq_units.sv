@@ -12,17 +12,17 @@ module mrw_seq_units
     input logic safe_eng_abort,
 
     // TRIM READ DATA
-    input logic                  seq_units_cap_valid,
-    input uc_dst_e               seq_units_cap_dst,
-    input logic [UNIT_IDX_W-1:0] seq_units_cap_idx,
-    input trim_data_t            drv_eng_trim_rd_data,
+    input logic                        seq_units_cap_valid,
+    input uc_dst_e                     seq_units_cap_dst,
+    input logic       [UNIT_IDX_W-1:0] seq_units_cap_idx,
+    input trim_data_t                  drv_eng_trim_rd_data,
 
     // SCRATCH AND COUNT
-    input logic       seq_units_scratch_load,
-    input trim_data_t seq_units_scratch_data,
-    input logic       seq_units_count_lo,
-    input logic       seq_units_count_hi,
-    input logic [7:0] seq_units_count_byte,
+    input logic             seq_units_scratch_load,
+    input trim_data_t       seq_units_scratch_data,
+    input logic             seq_units_count_lo,
+    input logic             seq_units_count_hi,
+    input logic       [7:0] seq_units_count_byte,
 
     output trim_data_t [   NUM_UNITS-1:0] units_seq_dflt,
     output trim_data_t [LANES_PER_CH-1:0] units_seq_vref_dflt,

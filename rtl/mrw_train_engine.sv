@@ -48,73 +48,73 @@ module mrw_train_engine
   localparam int unsigned NUM_UNITS = 8 * LANES_PER_CH;
 
   // SEQUENCER TO EYE SEARCH
-  logic                        seq_eye_clear;
-  logic                        seq_eye_start;
-  logic   [     NUM_UNITS-1:0] seq_eye_unit_en;
-  delay_t                      seq_eye_range_start;
-  logic   [               8:0] seq_eye_coarse_step;
-  logic   [               7:0] seq_eye_min_run;
-  logic   [               7:0] seq_eye_points;
-  logic   [               2:0] seq_eye_passes;
-  logic                        seq_eye_rescan;
-  logic                        eye_seq_probe_valid;
-  logic                        eye_seq_probe_uniform;
-  logic   [     NUM_UNITS-1:0] eye_seq_probe_mask;
-  delay_t [     NUM_UNITS-1:0] eye_seq_probe_pos;
-  logic                        seq_eye_probe_ack;
-  logic                        seq_eye_pass_valid;
-  logic   [     NUM_UNITS-1:0] seq_eye_pass;
-  logic                        eye_seq_done;
-  logic   [     NUM_UNITS-1:0] eye_seq_found;
-  delay_t [     NUM_UNITS-1:0] eye_seq_center;
-  delay_t [     NUM_UNITS-1:0] eye_seq_left;
-  delay_t [     NUM_UNITS-1:0] eye_seq_right;
-  logic   [              15:0] eye_seq_signature;
+  logic                               seq_eye_clear;
+  logic                               seq_eye_start;
+  logic       [   NUM_UNITS-1:0]      seq_eye_unit_en;
+  delay_t                             seq_eye_range_start;
+  logic       [             8:0]      seq_eye_coarse_step;
+  logic       [             7:0]      seq_eye_min_run;
+  logic       [             7:0]      seq_eye_points;
+  logic       [             2:0]      seq_eye_passes;
+  logic                               seq_eye_rescan;
+  logic                               eye_seq_probe_valid;
+  logic                               eye_seq_probe_uniform;
+  logic       [   NUM_UNITS-1:0]      eye_seq_probe_mask;
+  delay_t     [   NUM_UNITS-1:0]      eye_seq_probe_pos;
+  logic                               seq_eye_probe_ack;
+  logic                               seq_eye_pass_valid;
+  logic       [   NUM_UNITS-1:0]      seq_eye_pass;
+  logic                               eye_seq_done;
+  logic       [   NUM_UNITS-1:0]      eye_seq_found;
+  delay_t     [   NUM_UNITS-1:0]      eye_seq_center;
+  delay_t     [   NUM_UNITS-1:0]      eye_seq_left;
+  delay_t     [   NUM_UNITS-1:0]      eye_seq_right;
+  logic       [            15:0]      eye_seq_signature;
 
   // SEQUENCER TO VREF SEARCH
-  logic                                seq_vref_clear;
-  logic                                seq_vref_start;
-  vref_grid_t                          seq_vref_grid;
-  logic                                seq_vref_per_lane;
-  logic       [LANES_PER_CH-1:0][6:0]  seq_vref_dflt;
-  logic                                vref_seq_point_valid;
-  logic       [LANES_PER_CH-1:0][6:0]  vref_seq_code;
-  logic       [LANES_PER_CH-1:0]       vref_seq_group_mask;
-  logic                                vref_seq_uniform;
-  logic       [   NUM_UNITS-1:0]       vref_seq_unit_en;
-  logic                                vref_seq_halve;
-  logic                                seq_vref_point_ack;
-  logic                                vref_seq_done;
-  logic       [LANES_PER_CH-1:0]       vref_seq_found;
-  logic       [              15:0]     vref_seq_signature;
+  logic                               seq_vref_clear;
+  logic                               seq_vref_start;
+  vref_grid_t                         seq_vref_grid;
+  logic                               seq_vref_per_lane;
+  logic       [LANES_PER_CH-1:0][6:0] seq_vref_dflt;
+  logic                               vref_seq_point_valid;
+  logic       [LANES_PER_CH-1:0][6:0] vref_seq_code;
+  logic       [LANES_PER_CH-1:0]      vref_seq_group_mask;
+  logic                               vref_seq_uniform;
+  logic       [   NUM_UNITS-1:0]      vref_seq_unit_en;
+  logic                               vref_seq_halve;
+  logic                               seq_vref_point_ack;
+  logic                               vref_seq_done;
+  logic       [LANES_PER_CH-1:0]      vref_seq_found;
+  logic       [            15:0]      vref_seq_signature;
 
   // SEQUENCER TO PATTERN UNIT
-  logic                        seq_pat_clear;
-  logic                        seq_pat_load;
-  logic      [            7:0] seq_pat_lo;
-  logic      [            7:0] seq_pat_hi;
-  logic      [            7:0] seq_pat_inv;
-  pat_mode_e                   seq_pat_mode;
-  pattern_e                    seq_pat_pattern;
-  logic                        seq_pat_seed;
-  logic                        seq_pat_wr_next;
-  logic      [     BEAT_W-1:0] pat_seq_wr_data;
-  logic                        seq_pat_rsp_valid;
-  logic                        seq_pat_rsp_last;
-  logic                        pat_seq_result_valid;
-  logic      [  NUM_UNITS-1:0] pat_seq_unit_pass;
-  logic      [           15:0] pat_seq_signature;
+  logic                               seq_pat_clear;
+  logic                               seq_pat_load;
+  logic       [             7:0]      seq_pat_lo;
+  logic       [             7:0]      seq_pat_hi;
+  logic       [             7:0]      seq_pat_inv;
+  pat_mode_e                          seq_pat_mode;
+  pattern_e                           seq_pat_pattern;
+  logic                               seq_pat_seed;
+  logic                               seq_pat_wr_next;
+  logic       [      BEAT_W-1:0]      pat_seq_wr_data;
+  logic                               seq_pat_rsp_valid;
+  logic                               seq_pat_rsp_last;
+  logic                               pat_seq_result_valid;
+  logic       [   NUM_UNITS-1:0]      pat_seq_unit_pass;
+  logic       [            15:0]      pat_seq_signature;
 
   // SEQUENCER TO DRIFT TRACKER
-  logic                                   drift_seq_osc_req;
-  logic       [       CH_W-1:0]           drift_seq_osc_ch;
-  logic                                   seq_drift_osc_done;
-  logic       [OSC_COUNT_W-1:0]           seq_drift_osc_count;
-  trim_data_t                             seq_drift_osc_base;
-  trim_data_t [LANES_PER_CH-1:0]          seq_drift_osc_ofs;
+  logic                               drift_seq_osc_req;
+  logic       [        CH_W-1:0]      drift_seq_osc_ch;
+  logic                               seq_drift_osc_done;
+  logic       [ OSC_COUNT_W-1:0]      seq_drift_osc_count;
+  trim_data_t                         seq_drift_osc_base;
+  trim_data_t [LANES_PER_CH-1:0]      seq_drift_osc_ofs;
 
-  logic [15:0] seq_eng_signature;
-  logic [15:0] drift_eng_signature;
+  logic       [            15:0]      seq_eng_signature;
+  logic       [            15:0]      drift_eng_signature;
 
   mrw_train_seq #(
       .NUM_CH      (NUM_CH),

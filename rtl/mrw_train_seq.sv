@@ -66,44 +66,44 @@ module mrw_train_seq
     input  delay_t [NUM_UNITS-1:0] eye_seq_left,
 
     // VREF SEARCH
-    output logic                              seq_vref_clear,
-    output logic                              seq_vref_start,
-    output vref_grid_t                        seq_vref_grid,
-    output logic                              seq_vref_per_lane,
+    output logic                               seq_vref_clear,
+    output logic                               seq_vref_start,
+    output vref_grid_t                         seq_vref_grid,
+    output logic                               seq_vref_per_lane,
     output logic       [LANES_PER_CH-1:0][6:0] seq_vref_dflt,
-    input  logic                              vref_seq_point_valid,
+    input  logic                               vref_seq_point_valid,
     input  logic       [LANES_PER_CH-1:0][6:0] vref_seq_code,
     input  logic       [LANES_PER_CH-1:0]      vref_seq_group_mask,
-    input  logic                              vref_seq_uniform,
+    input  logic                               vref_seq_uniform,
     input  logic       [   NUM_UNITS-1:0]      vref_seq_unit_en,
-    input  logic                              vref_seq_halve,
-    output logic                              seq_vref_point_ack,
-    input  logic                              vref_seq_done,
+    input  logic                               vref_seq_halve,
+    output logic                               seq_vref_point_ack,
+    input  logic                               vref_seq_done,
     input  logic       [LANES_PER_CH-1:0]      vref_seq_found,
 
     // PATTERN UNIT
-    output logic                    seq_pat_clear,
-    output logic                    seq_pat_load,
-    output logic      [        7:0] seq_pat_lo,
-    output logic      [        7:0] seq_pat_hi,
-    output logic      [        7:0] seq_pat_inv,
-    output pat_mode_e               seq_pat_mode,
-    output pattern_e                seq_pat_pattern,
-    output logic                    seq_pat_seed,
-    output logic                    seq_pat_wr_next,
-    input  logic      [ BEAT_W-1:0] pat_seq_wr_data,
-    output logic                    seq_pat_rsp_valid,
-    output logic                    seq_pat_rsp_last,
-    input  logic                    pat_seq_result_valid,
+    output logic                      seq_pat_clear,
+    output logic                      seq_pat_load,
+    output logic      [          7:0] seq_pat_lo,
+    output logic      [          7:0] seq_pat_hi,
+    output logic      [          7:0] seq_pat_inv,
+    output pat_mode_e                 seq_pat_mode,
+    output pattern_e                  seq_pat_pattern,
+    output logic                      seq_pat_seed,
+    output logic                      seq_pat_wr_next,
+    input  logic      [   BEAT_W-1:0] pat_seq_wr_data,
+    output logic                      seq_pat_rsp_valid,
+    output logic                      seq_pat_rsp_last,
+    input  logic                      pat_seq_result_valid,
     input  logic      [NUM_UNITS-1:0] pat_seq_unit_pass,
 
     // DRIFT TRACKER
-    input  logic                                drift_seq_osc_req,
-    input  logic       [        CH_W-1:0]       drift_seq_osc_ch,
-    output logic                                seq_drift_osc_done,
-    output logic       [ OSC_COUNT_W-1:0]       seq_drift_osc_count,
-    output trim_data_t                          seq_drift_osc_base,
-    output trim_data_t [LANES_PER_CH-1:0]       seq_drift_osc_ofs,
+    input  logic                          drift_seq_osc_req,
+    input  logic       [        CH_W-1:0] drift_seq_osc_ch,
+    output logic                          seq_drift_osc_done,
+    output logic       [ OSC_COUNT_W-1:0] seq_drift_osc_count,
+    output trim_data_t                    seq_drift_osc_base,
+    output trim_data_t [LANES_PER_CH-1:0] seq_drift_osc_ofs,
 
     output logic [15:0] seq_eng_signature
 );
@@ -127,9 +127,9 @@ module mrw_train_seq
 
   // Search settings handed to the eye search with its start
   typedef enum logic [1:0] {
-    EYE_SCAN = 2'd0,   // R0 = 0, S = COARSE_STEP, N = SCAN_POINTS, rescans
-    EYE_GATE = 2'd1,   // R0 = GATE_START, S = T, N = GATE_POINTS
-    EYE_GRID = 2'd2    // a 2D grid point, S' and N' when halved, no rescans
+    EYE_SCAN = 2'd0,  // R0 = 0, S = COARSE_STEP, N = SCAN_POINTS, rescans
+    EYE_GATE = 2'd1,  // R0 = GATE_START, S = T, N = GATE_POINTS
+    EYE_GRID = 2'd2   // a 2D grid point, S' and N' when halved, no rescans
   } eye_setting_e;
 
   // Every control register, cleared by reset and by the abort
@@ -172,50 +172,50 @@ module mrw_train_seq
     logic                  osc_done;
   } seq_ctrl_t;
 
-  seq_ctrl_t ctrl_q;
-  seq_ctrl_t ctrl_d;
+  seq_ctrl_t                     ctrl_q;
+  seq_ctrl_t                     ctrl_d;
 
-  logic [7:0] pat_lo_q;
-  logic [7:0] pat_hi_q;
-  logic [7:0] pat_inv_q;
-  logic pat_lo_en;
-  logic pat_hi_en;
-  logic pat_inv_en;
+  logic       [             7:0] pat_lo_q;
+  logic       [             7:0] pat_hi_q;
+  logic       [             7:0] pat_inv_q;
+  logic                          pat_lo_en;
+  logic                          pat_hi_en;
+  logic                          pat_inv_en;
 
-  uc_inst_t inst;
-  logic step_over;
-  logic job_request;
-  job_e job_selected;
-  logic drift_hold;      // a drift command waits for its window
-  logic drift_quit;      // the drift measurement is given up
-  logic win_grant;       // window open on the channel
-  logic [7:0] mrw_opcode;
-  logic [UNIT_CNT_W-1:0] inst_unit_count;
-  logic [NUM_UNITS-1:0] inst_unit_mask;
-  logic [UNIT_IDX_W-1:0] walk_unit;
-  logic [NUM_UNITS-1:0] walk_left_next;
-  trim_data_t walk_data;
-  logic walk_miss;
+  uc_inst_t                      inst;
+  logic                          step_over;
+  logic                          job_request;
+  job_e                          job_selected;
+  logic                          drift_hold;  // a drift command waits for its window
+  logic                          drift_quit;  // the drift measurement is given up
+  logic                          win_grant;  // window open on the channel
+  logic       [             7:0] mrw_opcode;
+  logic       [  UNIT_CNT_W-1:0] inst_unit_count;
+  logic       [   NUM_UNITS-1:0] inst_unit_mask;
+  logic       [  UNIT_IDX_W-1:0] walk_unit;
+  logic       [   NUM_UNITS-1:0] walk_left_next;
+  trim_data_t                    walk_data;
+  logic                          walk_miss;
 
   // requests to the issue unit and the unit store
-  trim_wr_t issue_twr;
-  logic issue_cmd_valid;
-  cmd_req_t issue_cmd;
-  logic issue_probe_start;
-  logic issue_cmd_taken;
-  logic issue_cmd_busy;
-  logic issue_probe_done;
-  logic [15:0] issue_signature;
-  logic scratch_load;
-  trim_data_t scratch_data;
-  logic count_lo;
-  logic count_hi;
+  trim_wr_t                      issue_twr;
+  logic                          issue_cmd_valid;
+  cmd_req_t                      issue_cmd;
+  logic                          issue_probe_start;
+  logic                          issue_cmd_taken;
+  logic                          issue_cmd_busy;
+  logic                          issue_probe_done;
+  logic       [            15:0] issue_signature;
+  logic                          scratch_load;
+  trim_data_t                    scratch_data;
+  logic                          count_lo;
+  logic                          count_hi;
 
-  trim_data_t [NUM_UNITS-1:0] unit_dflt;
+  trim_data_t [   NUM_UNITS-1:0] unit_dflt;
   trim_data_t [LANES_PER_CH-1:0] vref_dflt;
-  trim_data_t scratch;
-  logic [14:0] osc_count;
-  logic [15:0] units_signature;
+  trim_data_t                    scratch;
+  logic       [            14:0] osc_count;
+  logic       [            15:0] units_signature;
 
   assign inst = UCODE_ROM[ctrl_q.pc];
   assign step_over = ctrl_q.step_active &&
@@ -238,7 +238,7 @@ module mrw_train_seq
 
   // UNITS OF THE INSTRUCTION
   always_comb begin
-    unique case (inst.units)
+    unique case (inst.unit_set)
       UNITS_LANES: begin
         inst_unit_count = UNIT_CNT_W'(LANES_PER_CH);
         inst_unit_mask  = LANE_UNITS;
@@ -369,7 +369,7 @@ module mrw_train_seq
               ctrl_d.osc_done = drift_seq_osc_req;
               ctrl_d.drift = 1'b0;
             end else begin
-              ctrl_d.job_done = 1'b1;
+              ctrl_d.job_done   = 1'b1;
               ctrl_d.job_status = (ctrl_q.step_err != '0) ? JOB_STEP_ERR : JOB_OK;
             end
             ctrl_d.state = SEQ_IDLE;
@@ -404,7 +404,7 @@ module mrw_train_seq
             ctrl_d.trim_rd = '{
                 valid: 1'b1,
                 ch: ctrl_q.ch,
-                slot: unit_slot(inst.units, '0, inst.offset)
+                slot: unit_slot(inst.unit_set, '0, inst.offset)
             };
             ctrl_d.rd_unit = '0;
             ctrl_d.rd_next = UNIT_CNT_W'(1);
@@ -426,7 +426,13 @@ module mrw_train_seq
               ctrl_d.state = SEQ_IDLE;
             end else if (!drift_hold) begin
               issue_cmd_valid = 1'b1;
-              issue_cmd = '{ch: ctrl_q.ch, op: inst.cmd, mr_addr: '0, mr_opcode: '0, last: 1'b1};
+              issue_cmd = '{
+                  ch: ctrl_q.ch,
+                  op: inst.cmd,
+                  mr_addr: '0,
+                  mr_opcode: '0,
+                  last: 1'b1
+              };
               ctrl_d.state = SEQ_CMD;
             end
           end
@@ -532,7 +538,7 @@ module mrw_train_seq
           ctrl_d.trim_rd = '{
               valid: 1'b1,
               ch: ctrl_q.ch,
-              slot: unit_slot(inst.units, 5'(ctrl_q.rd_next), inst.offset)
+              slot: unit_slot(inst.unit_set, 5'(ctrl_q.rd_next), inst.offset)
           };
           ctrl_d.rd_unit = UNIT_IDX_W'(ctrl_q.rd_next);
           ctrl_d.rd_next = ctrl_q.rd_next + 1'b1;
@@ -611,8 +617,11 @@ module mrw_train_seq
             valid: 1'b1,
             mode: TWR_WORD,
             ch: ctrl_q.ch,
-            slot: unit_slot((inst.op == OP_EYE_WB) ? inst.units : UNITS_LANES, 5'(walk_unit),
-                            inst.offset),
+            slot:
+            unit_slot
+            (
+              (inst.op == OP_EYE_WB) ? inst.unit_set : UNITS_LANES, 5'(walk_unit), inst.offset
+            ),
             data: walk_data
         };
         if (walk_miss && (inst.op != OP_VREF_TWR)) begin
@@ -711,7 +720,7 @@ module mrw_train_seq
       .seq_issue_cmd         (issue_cmd),
       .seq_issue_probe_start (issue_probe_start),
       .seq_issue_probe_cmd   (inst.cmd),
-      .seq_issue_probe_units (inst.units),
+      .seq_issue_probe_units (inst.unit_set),
       .seq_issue_probe_offset(inst.offset),
       .issue_seq_cmd_taken   (issue_cmd_taken),
       .issue_seq_cmd_busy    (issue_cmd_busy),
@@ -741,6 +750,13 @@ module mrw_train_seq
   );
 
   // UNIT DEFAULTS, SCRATCH WORD AND COUNT
+  logic cap_valid;
+  uc_dst_e cap_dst;
+
+  assign cap_valid = ctrl_q.rd_cap && (ctrl_q.state == SEQ_TRD);
+  assign cap_dst = (inst.op == OP_TRD_WORD) ? DST_SCRATCH :
+                   (inst.op == OP_TRD_VREF) ? DST_VREF : DST_UNIT;
+
   mrw_seq_units #(
       .LANES_PER_CH(LANES_PER_CH),
       .NUM_UNITS   (NUM_UNITS)
@@ -748,9 +764,8 @@ module mrw_train_seq
       .clk                   (clk),
       .rst_n                 (rst_n),
       .safe_eng_abort        (safe_eng_abort),
-      .seq_units_cap_valid   (ctrl_q.rd_cap && (ctrl_q.state == SEQ_TRD)),
-      .seq_units_cap_dst     ((inst.op == OP_TRD_WORD) ? DST_SCRATCH :
-                              (inst.op == OP_TRD_VREF) ? DST_VREF : DST_UNIT),
+      .seq_units_cap_valid   (cap_valid),
+      .seq_units_cap_dst     (cap_dst),
       .seq_units_cap_idx     (ctrl_q.rd_cap_unit),
       .drv_eng_trim_rd_data  (drv_eng_trim_rd_data),
       .seq_units_scratch_load(scratch_load),
@@ -821,19 +836,19 @@ module mrw_train_seq
 
   always_comb begin
     unique case (ctrl_q.step)
-      STEP_CA:               seq_pat_mode = PM_CBT;
-      STEP_WL:               seq_pat_mode = PM_WL;
-      STEP_GATE:             seq_pat_mode = PM_CAL_LANE;
+      STEP_CA:                seq_pat_mode = PM_CBT;
+      STEP_WL:                seq_pat_mode = PM_WL;
+      STEP_GATE:              seq_pat_mode = PM_CAL_LANE;
       STEP_WR_DQ, STEP_WR_2D: seq_pat_mode = PM_FIFO;
-      default:               seq_pat_mode = PM_CAL_DQ;
+      default:                seq_pat_mode = PM_CAL_DQ;
     endcase
   end
 
   // drift measurement
-  assign seq_drift_osc_done = ctrl_q.osc_done && !safe_eng_abort;
+  assign seq_drift_osc_done  = ctrl_q.osc_done && !safe_eng_abort;
   assign seq_drift_osc_count = osc_count;
-  assign seq_drift_osc_base = scratch;
-  assign seq_drift_osc_ofs = unit_dflt[LANES_PER_CH-1:0];
+  assign seq_drift_osc_base  = scratch;
+  assign seq_drift_osc_ofs   = unit_dflt[LANES_PER_CH-1:0];
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;

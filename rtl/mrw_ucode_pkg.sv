@@ -41,16 +41,16 @@ package mrw_ucode_pkg;
 
   typedef enum logic [1:0] {
     PAT_NONE = 2'd0,
-    PAT_LO   = 2'd1,   // also the low count byte of OP_MRR
-    PAT_HI   = 2'd2,   // also the high count byte of OP_MRR
+    PAT_LO   = 2'd1,  // also the low count byte of OP_MRR
+    PAT_HI   = 2'd2,  // also the high count byte of OP_MRR
     PAT_INV  = 2'd3
   } uc_pat_e;
 
   // Units of a search and the slots they own
   typedef enum logic [1:0] {
-    UNITS_ONE   = 2'd0,   // unit 0, lane 0 slot
-    UNITS_LANES = 2'd1,   // unit l is lane l
-    UNITS_BITS  = 2'd2    // unit u is DQ u, bit u % 8 of lane u / 8
+    UNITS_ONE   = 2'd0,  // unit 0, lane 0 slot
+    UNITS_LANES = 2'd1,  // unit l is lane l
+    UNITS_BITS  = 2'd2   // unit u is DQ u, bit u % 8 of lane u / 8
   } uc_units_e;
 
   // Where a trim read lands
@@ -69,7 +69,7 @@ package mrw_ucode_pkg;
     uc_op_e               op;
     step_e                step;
     logic [4:0]           offset;     // slot offset inside a lane block
-    uc_units_e            units;
+    uc_units_e            unit_set;
     logic [MRT_IDX_W-1:0] entry;
     cmd_op_e              cmd;        // CMD_FIFO_WR stands for a FIFO pass
     trim_wr_mode_e        mode;
@@ -81,9 +81,9 @@ package mrw_ucode_pkg;
   } uc_inst_t;
 
   // Slot of unit u of a search
-  function automatic logic [SLOT_W-1:0] unit_slot(input uc_units_e units, input logic [4:0] unit,
+  function automatic logic [SLOT_W-1:0] unit_slot(input uc_units_e unit_set, input logic [4:0] unit,
                                                   input logic [4:0] offset);
-    unique case (units)
+    unique case (unit_set)
       UNITS_LANES: return {unit[LANE_W-1:0], offset};
       UNITS_BITS:  return {unit[LANE_W+2:3], offset + {2'b00, unit[2:0]}};
       default:     return {LANE_W'(0), offset};
@@ -133,7 +133,7 @@ package mrw_ucode_pkg;
     inst          = '0;
     inst.op       = op;
     inst.step     = STEP_CA;
-    inst.units    = UNITS_ONE;
+    inst.unit_set = UNITS_ONE;
     inst.cmd      = CMD_MRW;
     inst.mode     = TWR_WORD;
     inst.pat      = PAT_NONE;
@@ -162,11 +162,11 @@ package mrw_ucode_pkg;
     return inst;
   endfunction
 
-  function automatic uc_inst_t uc_units(input uc_op_e op, input uc_units_e units,
+  function automatic uc_inst_t uc_units(input uc_op_e op, input uc_units_e unit_set,
                                         input logic [4:0] offset);
     uc_inst_t inst;
-    inst       = uc_slot(op, offset);
-    inst.units = units;
+    inst          = uc_slot(op, offset);
+    inst.unit_set = unit_set;
     return inst;
   endfunction
 
@@ -188,18 +188,18 @@ package mrw_ucode_pkg;
     return inst;
   endfunction
 
-  function automatic uc_inst_t uc_probe(input uc_units_e units, input logic [4:0] offset,
+  function automatic uc_inst_t uc_probe(input uc_units_e unit_set, input logic [4:0] offset,
                                         input cmd_op_e cmd);
     uc_inst_t inst;
-    inst     = uc_units(OP_PROBE, units, offset);
+    inst     = uc_units(OP_PROBE, unit_set, offset);
     inst.cmd = cmd;
     return inst;
   endfunction
 
-  function automatic uc_inst_t uc_eye_wb(input uc_units_e units, input logic [4:0] offset,
+  function automatic uc_inst_t uc_eye_wb(input uc_units_e unit_set, input logic [4:0] offset,
                                          input logic left_edge);
     uc_inst_t inst;
-    inst           = uc_units(OP_EYE_WB, units, offset);
+    inst           = uc_units(OP_EYE_WB, unit_set, offset);
     inst.left_edge = left_edge;
     return inst;
   endfunction

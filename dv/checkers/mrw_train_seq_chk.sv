@@ -4,47 +4,47 @@ module mrw_train_seq_chk
 #(
     parameter int unsigned BEAT_W = 128
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              safe_eng_abort,
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     safe_eng_abort,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only PASSES and the trim-write valid are checked
-    input fsp_cfg_t          regs_eng_cfg,
-    input logic              dfi_eng_job_start,
-    input logic              cmd_req_ready,
-    input logic              cmd_rsp_valid,
-    input logic        [1:0] cmd_rsp_ch,
-    input logic              cmd_rsp_last,
-    input logic              eng_cmd_valid,
-    input cmd_req_t          eng_cmd_req,
-    input logic [BEAT_W-1:0] eng_cmd_data,
-    input trim_wr_t          eng_drv_trim_wr,
+    input fsp_cfg_t                 regs_eng_cfg,
+    input logic                     dfi_eng_job_start,
+    input logic                     cmd_req_ready,
+    input logic                     cmd_rsp_valid,
+    input logic        [       1:0] cmd_rsp_ch,
+    input logic                     cmd_rsp_last,
+    input logic                     eng_cmd_valid,
+    input cmd_req_t                 eng_cmd_req,
+    input logic        [BEAT_W-1:0] eng_cmd_data,
+    input trim_wr_t                 eng_drv_trim_wr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic              seq_eye_probe_ack,
-    input logic              eye_seq_done,
-    input logic              eng_dfi_job_done,
-    input job_status_e       eng_dfi_job_status
+    input logic                     seq_eye_probe_ack,
+    input logic                     eye_seq_done,
+    input logic                     eng_dfi_job_done,
+    input job_status_e              eng_dfi_job_status
 );
 
   localparam int unsigned RSP_CNT_W = 8;
 
-  logic cmd_accept;
-  logic pass_accept;      // the command that closes one pass of a probe
-  logic rsp_accept;       // a command that is answered
-  logic timeout_end;
-  logic [MAX_CH-1:0] rsp_end;
+  logic                             cmd_accept;
+  logic                             pass_accept;  // the command that closes one pass of a probe
+  logic                             rsp_accept;  // a command that is answered
+  logic                             timeout_end;
+  logic [MAX_CH-1:0]                rsp_end;
   logic [MAX_CH-1:0][RSP_CNT_W-1:0] rsp_outstanding_q;
-  logic rsp_any_outstanding;
+  logic                             rsp_any_outstanding;
 
-  logic probe_open_q;
-  logic [2:0] probe_count_q;
-  logic [2:0] probe_passes_q;
-  logic probe_open_now;
-  logic [2:0] probe_count_now;
-  logic probe_close;
-  logic drain_q;          // a command offered when a step limit ended the job
-  logic fifo_half_q;      // FIFO_WR beat 0 taken, beat 1 owed
-  logic job_q;            // a training or restore job runs
+  logic                             probe_open_q;
+  logic [       2:0]                probe_count_q;
+  logic [       2:0]                probe_passes_q;
+  logic                             probe_open_now;
+  logic [       2:0]                probe_count_now;
+  logic                             probe_close;
+  logic                             drain_q;  // a command offered when a step limit ended the job
+  logic                             fifo_half_q;  // FIFO_WR beat 0 taken, beat 1 owed
+  logic                             job_q;  // a training or restore job runs
 
   assign cmd_accept = eng_cmd_valid && cmd_req_ready;
   assign pass_accept = cmd_accept && (eng_cmd_req.op inside {CMD_CBT_PAT, CMD_WL_PULSE,
