@@ -5,33 +5,33 @@ module mrw_eye_ctrl
     parameter int unsigned NUM_UNITS   = 16,
     parameter int unsigned TAPS_PER_UI = 64
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   seq_eye_clear,
-    input  logic                   seq_eye_start,
-    input  logic   [NUM_UNITS-1:0] seq_eye_unit_en,
-    input  delay_t                 seq_eye_range_start,
-    input  logic   [          8:0] seq_eye_coarse_step,
-    input  logic   [          7:0] seq_eye_min_run,
-    input  logic   [          7:0] seq_eye_points,
-    input  logic   [          2:0] seq_eye_passes,
-    input  logic                   seq_eye_rescan,
-    input  logic                   seq_eye_probe_ack,
-    input  logic                   seq_eye_pass_valid,
-    output logic                   eye_seq_probe_valid,
-    output logic                   eye_seq_probe_uniform,
-    output logic                   eye_seq_done,
-    input  logic   [NUM_UNITS-1:0] unit_ctrl_found,
-    input  logic                   unit_ctrl_hit,
-    input  logic                   unit_ctrl_mask_empty,
-    output eye_op_e                ctrl_unit_op,
-    output logic   [NUM_UNITS-1:0] ctrl_unit_pass_units,
-    output delay_t                 ctrl_unit_coarse_pos,
-    output eye_pos_t               ctrl_unit_distance,
-    output logic   [          8:0] ctrl_unit_min_len,
-    output logic   [          7:0] ctrl_unit_window,
-    output logic   [          2:0] ctrl_unit_threshold,
-    output logic   [         15:0] ctrl_signature
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     seq_eye_clear,
+    input  logic                     seq_eye_start,
+    input  logic     [NUM_UNITS-1:0] seq_eye_unit_en,
+    input  delay_t                   seq_eye_range_start,
+    input  logic     [          8:0] seq_eye_coarse_step,
+    input  logic     [          7:0] seq_eye_min_run,
+    input  logic     [          7:0] seq_eye_points,
+    input  logic     [          2:0] seq_eye_passes,
+    input  logic                     seq_eye_rescan,
+    input  logic                     seq_eye_probe_ack,
+    input  logic                     seq_eye_pass_valid,
+    output logic                     eye_seq_probe_valid,
+    output logic                     eye_seq_probe_uniform,
+    output logic                     eye_seq_done,
+    input  logic     [NUM_UNITS-1:0] unit_ctrl_found,
+    input  logic                     unit_ctrl_hit,
+    input  logic                     unit_ctrl_mask_empty,
+    output eye_op_e                  ctrl_unit_op,
+    output logic     [NUM_UNITS-1:0] ctrl_unit_pass_units,
+    output delay_t                   ctrl_unit_coarse_pos,
+    output eye_pos_t                 ctrl_unit_distance,
+    output logic     [          8:0] ctrl_unit_min_len,
+    output logic     [          7:0] ctrl_unit_window,
+    output logic     [          2:0] ctrl_unit_threshold,
+    output logic     [         15:0] ctrl_signature
 );
 
   // ---------------------------------------------------------------------
@@ -487,13 +487,13 @@ module mrw_eye_ctrl
       endcase
     end else if (phase_q == PH_COARSE || fine_phase) begin
       unique case (step_q)
-        ST_LOAD:  ctrl_unit_op = (phase_q == PH_LEFT) ? EOP_LEFT_LOAD : EOP_RIGHT_LOAD;
-        ST_BUMP:  ctrl_unit_op = EOP_STEP;
-        ST_SUB:   ctrl_unit_op = EOP_SUB;
+        ST_LOAD: ctrl_unit_op = (phase_q == PH_LEFT) ? EOP_LEFT_LOAD : EOP_RIGHT_LOAD;
+        ST_BUMP: ctrl_unit_op = EOP_STEP;
+        ST_SUB: ctrl_unit_op = EOP_SUB;
         ST_BORROW: ctrl_unit_op = EOP_BORROW;
-        ST_MASK:  ctrl_unit_op = fine_phase ? EOP_FINE_MASK : EOP_COARSE_MASK;
+        ST_MASK: ctrl_unit_op = fine_phase ? EOP_FINE_MASK : EOP_COARSE_MASK;
         ST_COLLECT: ctrl_unit_op = seq_eye_pass_valid ? EOP_COUNT : EOP_NONE;
-        ST_VOTE:  ctrl_unit_op = EOP_VOTE;
+        ST_VOTE: ctrl_unit_op = EOP_VOTE;
         ST_TRACK: begin
           if (phase_q == PH_COARSE) begin
             ctrl_unit_op = EOP_COARSE_RUN;
@@ -520,9 +520,9 @@ module mrw_eye_ctrl
   // ---------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------
-  assign eye_seq_probe_valid   = step_q == ST_OFFER;
-  assign eye_seq_probe_uniform = phase_q == PH_COARSE;
-  assign eye_seq_done          = phase_q == PH_DONE;
+  assign eye_seq_probe_valid      = step_q == ST_OFFER;
+  assign eye_seq_probe_uniform    = phase_q == PH_COARSE;
+  assign eye_seq_done             = phase_q == PH_DONE;
 
   assign ctrl_unit_pass_units     = pass_units_q;
   assign ctrl_unit_coarse_pos.ui  = coarse_pos_q.ui[DELAY_W/2-1:0];

@@ -34,24 +34,24 @@ module mrw_eye_search
   // ---------------------------------------------------------------------
   // CONTROLLER TO UNITS
   // ---------------------------------------------------------------------
-  eye_op_e                ctrl_unit_op;
-  logic   [NUM_UNITS-1:0] ctrl_unit_pass_units;
-  delay_t                 ctrl_unit_coarse_pos;
-  eye_pos_t               ctrl_unit_distance;
-  logic   [          8:0] ctrl_unit_min_len;
-  logic   [          7:0] ctrl_unit_window;
-  logic   [          2:0] ctrl_unit_threshold;
-  logic   [         15:0] ctrl_signature;
+  eye_op_e                  ctrl_unit_op;
+  logic     [NUM_UNITS-1:0] ctrl_unit_pass_units;
+  delay_t                   ctrl_unit_coarse_pos;
+  eye_pos_t                 ctrl_unit_distance;
+  logic     [          8:0] ctrl_unit_min_len;
+  logic     [          7:0] ctrl_unit_window;
+  logic     [          2:0] ctrl_unit_threshold;
+  logic     [         15:0] ctrl_signature;
 
-  logic   [NUM_UNITS-1:0] unit_ctrl_found;
-  logic                   unit_ctrl_hit;
-  logic                   unit_ctrl_mask_empty;
-  logic   [NUM_UNITS-1:0] unit_probe_mask;
-  delay_t [NUM_UNITS-1:0] unit_work_pos;
-  delay_t [NUM_UNITS-1:0] unit_center;
-  delay_t [NUM_UNITS-1:0] unit_low;
-  delay_t [NUM_UNITS-1:0] unit_high;
-  logic   [         15:0] unit_signature;
+  logic     [NUM_UNITS-1:0] unit_ctrl_found;
+  logic                     unit_ctrl_hit;
+  logic                     unit_ctrl_mask_empty;
+  logic     [NUM_UNITS-1:0] unit_probe_mask;
+  delay_t   [NUM_UNITS-1:0] unit_work_pos;
+  delay_t   [NUM_UNITS-1:0] unit_center;
+  delay_t   [NUM_UNITS-1:0] unit_low;
+  delay_t   [NUM_UNITS-1:0] unit_high;
+  logic     [         15:0] unit_signature;
 
   mrw_eye_ctrl #(
       .NUM_UNITS  (NUM_UNITS),

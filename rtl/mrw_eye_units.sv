@@ -5,25 +5,25 @@ module mrw_eye_units
     parameter int unsigned NUM_UNITS   = 16,
     parameter int unsigned TAPS_PER_UI = 64
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  eye_op_e                ctrl_unit_op,
-    input  logic   [NUM_UNITS-1:0] ctrl_unit_pass_units,
-    input  delay_t                 ctrl_unit_coarse_pos,
-    input  eye_pos_t               ctrl_unit_distance,
-    input  logic   [          8:0] ctrl_unit_min_len,
-    input  logic   [          7:0] ctrl_unit_window,
-    input  logic   [          2:0] ctrl_unit_threshold,
-    input  logic   [NUM_UNITS-1:0] seq_eye_pass,
-    output logic   [NUM_UNITS-1:0] unit_ctrl_found,
-    output logic                   unit_ctrl_hit,
-    output logic                   unit_ctrl_mask_empty,
-    output logic   [NUM_UNITS-1:0] unit_probe_mask,
-    output delay_t [NUM_UNITS-1:0] unit_work_pos,
-    output delay_t [NUM_UNITS-1:0] unit_center,
-    output delay_t [NUM_UNITS-1:0] unit_low,
-    output delay_t [NUM_UNITS-1:0] unit_high,
-    output logic   [         15:0] unit_signature
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  eye_op_e                  ctrl_unit_op,
+    input  logic     [NUM_UNITS-1:0] ctrl_unit_pass_units,
+    input  delay_t                   ctrl_unit_coarse_pos,
+    input  eye_pos_t                 ctrl_unit_distance,
+    input  logic     [          8:0] ctrl_unit_min_len,
+    input  logic     [          7:0] ctrl_unit_window,
+    input  logic     [          2:0] ctrl_unit_threshold,
+    input  logic     [NUM_UNITS-1:0] seq_eye_pass,
+    output logic     [NUM_UNITS-1:0] unit_ctrl_found,
+    output logic                     unit_ctrl_hit,
+    output logic                     unit_ctrl_mask_empty,
+    output logic     [NUM_UNITS-1:0] unit_probe_mask,
+    output delay_t   [NUM_UNITS-1:0] unit_work_pos,
+    output delay_t   [NUM_UNITS-1:0] unit_center,
+    output delay_t   [NUM_UNITS-1:0] unit_low,
+    output delay_t   [NUM_UNITS-1:0] unit_high,
+    output logic     [         15:0] unit_signature
 );
 
   // ---------------------------------------------------------------------
@@ -111,7 +111,7 @@ module mrw_eye_units
   logic restart;
   logic coarse_op;
 
-  assign restart = ctrl_unit_op == EOP_RESTART;
+  assign restart   = ctrl_unit_op == EOP_RESTART;
   assign coarse_op = ctrl_unit_op == EOP_COARSE_RUN;
 
   always_comb begin

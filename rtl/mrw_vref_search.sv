@@ -26,7 +26,7 @@ module mrw_vref_search
     input  delay_t     [   NUM_UNITS-1:0]      eye_seq_right,
     output logic                               vref_seq_done,
     output logic       [LANES_PER_CH-1:0]      vref_seq_found,
-    output logic       [              15:0]    vref_seq_signature
+    output logic       [            15:0]      vref_seq_signature
 );
 
   // ---------------------------------------------------------------------
@@ -81,14 +81,12 @@ module mrw_vref_search
     ST_NEXT   = 3'd6
   } step_e;
 
-  localparam int unsigned FIXED_STATE_W = 3 + 3 + 1 + $bits(
-      vref_grid_t
-  ) + QUARTER_W + POINT_W + GRID_W + OFFSET_W + 1 + L + WALK_W + 1 + GROUP_W + 1 + $bits(
-      diff_t
-  ) + 1 + GROUP_W + $bits(
-      width_t
-  );
-  localparam int unsigned GROUP_STATE_W = 3 * CODE_W + 2 * $bits(width_t);
+  localparam int unsigned GRID_BITS = $bits(vref_grid_t);
+  localparam int unsigned DIFF_BITS = $bits(diff_t);
+  localparam int unsigned WIDTH_BITS = $bits(width_t);
+  localparam int unsigned FIXED_STATE_W = 3 + 3 + 1 + GRID_BITS + QUARTER_W + POINT_W + GRID_W +
+      OFFSET_W + 1 + L + WALK_W + 1 + GROUP_W + 1 + DIFF_BITS + 1 + GROUP_W + WIDTH_BITS;
+  localparam int unsigned GROUP_STATE_W = 3 * CODE_W + 2 * WIDTH_BITS;
   localparam int unsigned STATE_W = FIXED_STATE_W + L * GROUP_STATE_W;
   localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
@@ -158,7 +156,7 @@ module mrw_vref_search
   assign grid_phase = phase_q == PH_COARSE || phase_q == PH_REPEAT || phase_q == PH_FINE;
 
   always_comb begin
-    groups_all = '0;
+    groups_all  = '0;
     groups_zero = '0;
     groups_open = '0;
     for (int g = 0; g < L; g++) begin
@@ -424,8 +422,7 @@ module mrw_vref_search
       raw_valid_q <= step_q == ST_SCORE;
       raw_group_q <= walk_group;
       raw_found_q <= eye_seq_found[walk_q];
-      raw_q.ui <= DIFF_W'(eye_seq_right[walk_q].ui) -
-          DIFF_W'(eye_seq_left[walk_q].ui);
+      raw_q.ui <= DIFF_W'(eye_seq_right[walk_q].ui) - DIFF_W'(eye_seq_left[walk_q].ui);
       raw_q.tap <= DIFF_W'(eye_seq_right[walk_q].tap) + DIFF_W'(1) -
           DIFF_W'(eye_seq_left[walk_q].tap);
     end
@@ -472,7 +469,13 @@ module mrw_vref_search
       score_d      = '0;
       best_score_d = '0;
       for (int g = 0; g < L; g++) begin
-        best_code_d[g] = seq_vref_clear ? '0 : seq_vref_dflt[(seq_vref_per_lane) ? g : 0];
+        if (seq_vref_clear) begin
+          best_code_d[g] = '0;
+        end else if (seq_vref_per_lane) begin
+          best_code_d[g] = seq_vref_dflt[g];
+        end else begin
+          best_code_d[g] = seq_vref_dflt[0];
+        end
       end
     end else if (step_q == ST_WAIT) begin
       score_d = {L{WIDTH_MAX}};

@@ -6,22 +6,22 @@ module mrw_vref_search_chk
     parameter int unsigned NUM_UNITS    = 16,
     parameter int unsigned LANES_PER_CH = 2
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               seq_vref_clear,
-    input logic                               seq_vref_start,
-    input logic                               seq_vref_per_lane,
-    input logic       [LANES_PER_CH-1:0][6:0] seq_vref_dflt,
-    input logic                               vref_seq_point_valid,
-    input logic       [LANES_PER_CH-1:0][6:0] vref_seq_code,
-    input logic       [LANES_PER_CH-1:0]      vref_seq_group_mask,
-    input logic                               vref_seq_uniform,
-    input logic       [   NUM_UNITS-1:0]      vref_seq_unit_en,
-    input logic                               vref_seq_halve,
-    input logic                               seq_vref_point_ack,
-    input logic                               eye_seq_done,
-    input logic                               vref_seq_done,
-    input logic       [LANES_PER_CH-1:0]      vref_seq_found
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         seq_vref_clear,
+    input logic                         seq_vref_start,
+    input logic                         seq_vref_per_lane,
+    input logic [LANES_PER_CH-1:0][6:0] seq_vref_dflt,
+    input logic                         vref_seq_point_valid,
+    input logic [LANES_PER_CH-1:0][6:0] vref_seq_code,
+    input logic [LANES_PER_CH-1:0]      vref_seq_group_mask,
+    input logic                         vref_seq_uniform,
+    input logic [   NUM_UNITS-1:0]      vref_seq_unit_en,
+    input logic                         vref_seq_halve,
+    input logic                         seq_vref_point_ack,
+    input logic                         eye_seq_done,
+    input logic                         vref_seq_done,
+    input logic [LANES_PER_CH-1:0]      vref_seq_found
 );
 
   localparam int unsigned L = LANES_PER_CH;
@@ -33,11 +33,11 @@ module mrw_vref_search_chk
   // ---------------------------------------------------------------------
   // GRID STATE SEEN AT THE PORTS
   // ---------------------------------------------------------------------
-  logic                             per_lane_q;
-  logic [L-1:0][6:0]                dflt_q;
-  logic [L-1:0][CODES-1:0]          measured_q;  // codes set for each group by an acked point
-  logic                             point_open_q;  // acked, search not yet done
-  logic [L-1:0]                     groups_all;
+  logic                    per_lane_q;
+  logic [L-1:0][      6:0] dflt_q;
+  logic [L-1:0][CODES-1:0] measured_q;  // codes set for each group by an acked point
+  logic                    point_open_q;  // acked, search not yet done
+  logic [L-1:0]            groups_all;
 
   always_comb begin
     for (int g = 0; g < L; g++) begin
@@ -52,9 +52,15 @@ module mrw_vref_search_chk
       measured_q   <= '0;
       point_open_q <= 1'b0;
     end else if (restart) begin
-      per_lane_q   <= seq_vref_clear ? 1'b0 : seq_vref_per_lane;
+      per_lane_q <= seq_vref_clear ? 1'b0 : seq_vref_per_lane;
       for (int g = 0; g < L; g++) begin
-        dflt_q[g] <= seq_vref_clear ? '0 : seq_vref_dflt[seq_vref_per_lane ? g : 0];
+        if (seq_vref_clear) begin
+          dflt_q[g] <= '0;
+        end else if (seq_vref_per_lane) begin
+          dflt_q[g] <= seq_vref_dflt[g];
+        end else begin
+          dflt_q[g] <= seq_vref_dflt[0];
+        end
       end
       measured_q   <= '0;
       point_open_q <= 1'b0;
@@ -73,11 +79,11 @@ module mrw_vref_search_chk
   end
 
   function automatic logic [NUM_UNITS-1:0] units_of(input logic [L-1:0] mask, input logic per_lane);
-    logic [NUM_UNITS-1:0] units;
+    logic [NUM_UNITS-1:0] enabled;
     for (int u = 0; u < NUM_UNITS; u++) begin
-      units[u] = per_lane ? mask[u/8] : mask[0];
+      enabled[u] = per_lane ? mask[u/8] : mask[0];
     end
-    return units;
+    return enabled;
   endfunction
 
   function automatic logic masked_codes_equal(input logic [L-1:0] mask,
@@ -113,13 +119,12 @@ module mrw_vref_search_chk
       vref_seq_point_valid && seq_vref_point_ack |=> !vref_seq_point_valid);
 
   a_ack_only_on_offer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_vref_point_ack |-> vref_seq_point_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_vref_point_ack |-> vref_seq_point_valid);
 
   a_point_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      vref_seq_point_valid |->
-      !$isunknown({vref_seq_code, vref_seq_group_mask, vref_seq_unit_en, vref_seq_halve}));
+  assert property (@(posedge clk) disable iff (!rst_n) vref_seq_point_valid |-> !$isunknown(
+      {vref_seq_code, vref_seq_group_mask, vref_seq_unit_en, vref_seq_halve}
+  ));
 
   a_point_groups :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -78,21 +78,21 @@ module mrw_eye_tb;
       .eye_seq_signature    (eye_seq_signature)
   );
 
-  logic                          seq_vref_clear;
-  logic                          seq_vref_start;
-  vref_grid_t                    seq_vref_grid;
-  logic                          seq_vref_per_lane;
+  logic                            seq_vref_clear;
+  logic                            seq_vref_start;
+  vref_grid_t                      seq_vref_grid;
+  logic                            seq_vref_per_lane;
   logic       [    LANES-1:0][6:0] seq_vref_dflt;
-  logic                          vref_seq_point_valid;
+  logic                            vref_seq_point_valid;
   logic       [    LANES-1:0][6:0] vref_seq_code;
   logic       [    LANES-1:0]      vref_seq_group_mask;
-  logic                          vref_seq_uniform;
+  logic                            vref_seq_uniform;
   logic       [NUM_UNITS-1:0]      vref_seq_unit_en;
-  logic                          vref_seq_halve;
-  logic                          seq_vref_point_ack;
-  logic                          vref_seq_done;
+  logic                            vref_seq_halve;
+  logic                            seq_vref_point_ack;
+  logic                            vref_seq_done;
   logic       [    LANES-1:0]      vref_seq_found;
-  logic       [           15:0]    vref_seq_signature;
+  logic       [         15:0]      vref_seq_signature;
 
   mrw_vref_search #(
       .NUM_UNITS   (NUM_UNITS),
@@ -229,8 +229,9 @@ module mrw_eye_tb;
              probes_checked, units_found, aborts);
     $display("rescan searches %0d, rescan probes %0d, grids %0d, grid points %0d", rescan_searches,
              rescan_probes, grids, grid_points);
-    $display("grid points at S/2 %0d, with several codes %0d, at code 0 or 127 %0d, groups at default %0d",
-             halve_points, split_points, end_points, default_groups);
+    $display(
+        "grid points at S/2 %0d, with several codes %0d, at code 0 or 127 %0d, groups at default %0d",
+        halve_points, split_points, end_points, default_groups);
     if (center_err_count > 0)
       $display(
           "centring error over %0d clean windows: mean %0.2f taps, max %0.1f taps",
@@ -239,11 +240,10 @@ module mrw_eye_tb;
           center_err_max
       );
     if (rescan_probes < min_rescan_probes)
-      report_error($sformatf(
-                   "stimulus reached %0d rescan probes, the test needs %0d",
-                   rescan_probes,
-                   min_rescan_probes
-                   ));
+      report_error(
+          $sformatf(
+          "stimulus reached %0d rescan probes, the test needs %0d", rescan_probes, min_rescan_probes
+          ));
     if (halve_points < min_halve_points || split_points < min_split_points ||
         end_points < min_end_points)
       report_error($sformatf(
@@ -256,11 +256,9 @@ module mrw_eye_tb;
                    min_end_points
                    ));
     if (grid_points < min_grid_points)
-      report_error($sformatf(
-                   "stimulus reached %0d grid points, the test needs %0d",
-                   grid_points,
-                   min_grid_points
-                   ));
+      report_error(
+          $sformatf(
+          "stimulus reached %0d grid points, the test needs %0d", grid_points, min_grid_points));
     if (errors == 0 && searches > 0) $display("TEST PASSED");
     else begin
       if (searches == 0) $error("no search was run");
@@ -521,10 +519,10 @@ module mrw_eye_tb;
     first_k = pick(1, cfg_points - 3);
     for (int u = 0; u < NUM_UNITS; u++) begin
       win_kind[u] = WIN_NARROW;
-      win_lo[u] = cfg_range_start + (first_k + u / 8) * cfg_step + (u + shift) % 8;
-      win_hi[u] = win_lo[u] + 5;
-      twin_lo[u] = 1;
-      twin_hi[u] = 0;
+      win_lo[u]   = cfg_range_start + (first_k + u / 8) * cfg_step + (u + shift) % 8;
+      win_hi[u]   = win_lo[u] + 5;
+      twin_lo[u]  = 1;
+      twin_hi[u]  = 0;
     end
     cfg_rescan = 1;
   endtask
@@ -686,8 +684,8 @@ module mrw_eye_tb;
 
   task automatic check_result();
     int exp_center[32];
-    int exp_left[32];
-    int exp_right[32];
+    int exp_left  [32];
+    int exp_right [32];
     int exp_found;
     exp_found = mrw_model_eye_result(exp_center);
     if (mrw_model_eye_edges(exp_left, exp_right) != exp_found)
@@ -697,8 +695,11 @@ module mrw_eye_tb;
       int want_right;
       want_left  = exp_found[u] ? exp_left[u] : 0;
       want_right = exp_found[u] ? exp_right[u] : 0;
-      if ($isunknown(eye_seq_left[u]) || $isunknown(eye_seq_right[u]) ||
-          int'(eye_seq_left[u]) != want_left || int'(eye_seq_right[u]) != want_right)
+      if ($isunknown(
+              eye_seq_left[u]
+          ) || $isunknown(
+              eye_seq_right[u]
+          ) || int'(eye_seq_left[u]) != want_left || int'(eye_seq_right[u]) != want_right)
         report_error($sformatf(
                      "unit %0d edges 0x%04h..0x%04h expected 0x%04h..0x%04h (window %0d..%0d)",
                      u,
@@ -745,8 +746,8 @@ module mrw_eye_tb;
 
   task automatic show_search();
     $display("search %0d: unit_en 0x%04h R0 %0d S %0d N %0d F %0d P %0d noise %0d rescan %0d",
-             searches, cfg_unit_en, cfg_range_start, cfg_step, cfg_points, cfg_min_run,
-             cfg_passes, noise_width, cfg_rescan);
+             searches, cfg_unit_en, cfg_range_start, cfg_step, cfg_points, cfg_min_run, cfg_passes,
+             noise_width, cfg_rescan);
     for (int u = 0; u < NUM_UNITS; u++)
       if (cfg_unit_en[u])
         $display(
@@ -844,12 +845,12 @@ module mrw_eye_tb;
     seq_eye_start       = 1'b1;
     seq_vref_point_ack  = vref_ack_with_start;
     tick();
-    seq_eye_start      = 1'b0;
-    seq_vref_point_ack = 1'b0;
+    seq_eye_start       = 1'b0;
+    seq_vref_point_ack  = 1'b0;
     vref_ack_with_start = 1'b0;
-    seq_eye_rescan     = 1'($urandom);
+    seq_eye_rescan      = 1'($urandom);
 
-    probe = 0;
+    probe               = 0;
     forever begin
       wait_offer(timed_out);
       if (timed_out) begin
@@ -971,6 +972,12 @@ module mrw_eye_tb;
   localparam int GRID_TIES = 3;
   localparam int GRID_CLAMP = 4;
 
+  // Lane whose Vref a lane sees: its own in RD_2D, lane 0's in WR_2D
+  function automatic int group_lane(int lane);
+    if (grid_per_lane != 0) return lane;
+    return 0;
+  endfunction
+
   function automatic int abs_diff(int a, int b);
     return (a > b) ? a - b : b - a;
   endfunction
@@ -980,26 +987,26 @@ module mrw_eye_tb;
     for (int u = 0; u < NUM_UNITS; u++) begin
       int lane;
       int width;
-      lane  = u / 8;
-      width = unit_width[u] - lane_slope[lane] * abs_diff(lane_code[grid_per_lane ? lane : 0],
-                                                           lane_opt[lane]);
+      lane = u / 8;
+      width = unit_width[u] -
+          lane_slope[lane] * abs_diff(lane_code[group_lane(lane)], lane_opt[lane]);
       twin_lo[u] = 1;
       twin_hi[u] = 0;
       if (width <= 0) begin
         win_kind[u] = WIN_NONE;
-        win_lo[u] = 1;
-        win_hi[u] = 0;
+        win_lo[u]   = 1;
+        win_hi[u]   = 0;
       end else begin
         win_kind[u] = WIN_WIDE;
-        win_lo[u] = unit_mid[u] - width / 2;
-        win_hi[u] = win_lo[u] + width - 1;
+        win_lo[u]   = unit_mid[u] - width / 2;
+        win_hi[u]   = win_lo[u] + width - 1;
       end
     end
   endtask
 
   // The 1D settings of the grid points and a channel for one grid of the given kind
   task automatic config_grid(int kind);
-    int steps[3];
+    int steps [3];
     int reach;
     steps = '{4, 8, min2(16, TAPS_PER_UI)};
     cfg_unit_en = (1 << NUM_UNITS) - 1;
@@ -1021,9 +1028,9 @@ module mrw_eye_tb;
     grid_step = pick(1, 20);
     grid_count = pick(1, 10);
     for (int g = 0; g < 4; g++) begin
-      grid_dflt[g] = pick(0, 127);
-      lane_code[g] = grid_dflt[g];
-      lane_opt[g] = pick(0, 127);
+      grid_dflt[g]  = pick(0, 127);
+      lane_code[g]  = grid_dflt[g];
+      lane_opt[g]   = pick(0, 127);
       lane_slope[g] = pick(0, 4);
     end
 
@@ -1031,9 +1038,11 @@ module mrw_eye_tb;
     reach = cfg_range_start + (cfg_points - 1) * cfg_step;
     for (int u = 0; u < NUM_UNITS; u++) begin
       unit_width[u] = pick(2 * cfg_step, 6 * cfg_step);
-      unit_mid[u] = pick(cfg_range_start + unit_width[u] / 2 + cfg_step,
-                         max2(cfg_range_start + unit_width[u] / 2 + cfg_step,
-                              reach - unit_width[u] / 2 - cfg_step));
+      unit_mid[u] = pick(
+          cfg_range_start + unit_width[u] / 2 + cfg_step,
+          max2(
+              cfg_range_start + unit_width[u] / 2 + cfg_step, reach - unit_width[u] / 2 - cfg_step)
+      );
     end
 
     case (kind)
@@ -1045,7 +1054,7 @@ module mrw_eye_tb;
         for (int u = 0; u < NUM_UNITS; u++) begin
           if (u / 8 == 0 || grid_per_lane == 0) begin
             unit_width[u] = pick(6, 11);
-            unit_mid[u] = cfg_range_start + first_k * cfg_step + 3 + unit_width[u] / 2;
+            unit_mid[u]   = cfg_range_start + first_k * cfg_step + 3 + unit_width[u] / 2;
           end else if (pick(0, 1) == 1) begin
             unit_width[u] = 0;
           end
@@ -1054,10 +1063,10 @@ module mrw_eye_tb;
       end
       // Coarse Vref steps of 8 or more with the optimum between two coarse codes
       GRID_FINE: begin
-        grid_step = pick(8, 20);
+        grid_step  = pick(8, 20);
         grid_count = pick(3, 6);
         for (int g = 0; g < 4; g++) begin
-          lane_opt[g] = grid_start + pick(0, grid_count - 2) * grid_step + pick(1, grid_step - 1);
+          lane_opt[g]   = grid_start + pick(0, grid_count - 2) * grid_step + pick(1, grid_step - 1);
           lane_slope[g] = pick(1, 3);
         end
       end
@@ -1073,12 +1082,12 @@ module mrw_eye_tb;
       GRID_CLAMP: begin
         if (pick(0, 1) == 1) begin
           grid_start = pick(96, 127);
-          grid_step = pick(8, 40);
+          grid_step  = pick(8, 40);
           grid_count = pick(3, 8);
           for (int g = 0; g < 4; g++) lane_opt[g] = pick(120, 127);
         end else begin
           grid_start = pick(0, 3);
-          grid_step = pick(8, 24);
+          grid_step  = pick(8, 24);
           grid_count = pick(2, 5);
           for (int g = 0; g < 4; g++) lane_opt[g] = pick(0, 2);
         end
@@ -1091,13 +1100,12 @@ module mrw_eye_tb;
 
   task automatic check_vref_idle(string where);
     if (vref_seq_point_valid !== 1'b0 || vref_seq_done !== 1'b0)
-      report_error($sformatf(
-                   "%s: Vref point_valid %b done %b while idle",
-                   where,
-                   vref_seq_point_valid,
-                   vref_seq_done
-                   ));
-    if ($isunknown(vref_seq_signature)) report_error($sformatf("%s: Vref signature unknown", where));
+      report_error(
+          $sformatf(
+          "%s: Vref point_valid %b done %b while idle", where, vref_seq_point_valid, vref_seq_done
+          ));
+    if ($isunknown(vref_seq_signature))
+      report_error($sformatf("%s: Vref signature unknown", where));
   endtask
 
   task automatic show_grid();
@@ -1181,13 +1189,13 @@ module mrw_eye_tb;
     seq_vref_grid.step   = 7'(grid_step);
     seq_vref_grid.points = 4'(grid_count);
     seq_vref_per_lane    = grid_per_lane != 0;
-    for (int g = 0; g < LANES; g++) seq_vref_dflt[g] = (grid_per_lane != 0 || g == 0) ?
-          7'(grid_dflt[g]) : 7'($urandom);
+    for (int g = 0; g < LANES; g++)
+      seq_vref_dflt[g] = (grid_per_lane != 0 || g == 0) ? 7'(grid_dflt[g]) : 7'($urandom);
     seq_vref_start = 1'b1;
     tick();
     seq_vref_start = 1'b0;
-    seq_vref_grid  = vref_grid_t'($urandom);
-    seq_vref_dflt  = '0;
+    seq_vref_grid = vref_grid_t'($urandom);
+    seq_vref_dflt = '0;
 
     point = 0;
     forever begin
@@ -1215,14 +1223,15 @@ module mrw_eye_tb;
         end
         exp_found = mrw_model_vref_result(exp_code);
         for (int g = 0; g < LANES; g++)
-          if ((grid_per_lane != 0 || g == 0) && !exp_found[g]) default_groups++;
+        if ((grid_per_lane != 0 || g == 0) && !exp_found[g]) default_groups++;
         if ($isunknown(vref_seq_found) || int'(vref_seq_found) != exp_found)
           report_error($sformatf("Vref found 0x%0h expected 0x%0h", vref_seq_found, exp_found));
         for (int g = 0; g < LANES; g++) begin
           if (grid_per_lane == 0 && g > 0) continue;
           if (int'(vref_seq_code[g]) != exp_code[g]) begin
-            report_error($sformatf("group %0d chosen code %0d expected %0d", g, vref_seq_code[g],
-                                   exp_code[g]));
+            report_error($sformatf(
+                         "group %0d chosen code %0d expected %0d", g, vref_seq_code[g], exp_code[g]
+                         ));
             show_grid();
           end
           chosen[g] = exp_code[g];
@@ -1237,7 +1246,7 @@ module mrw_eye_tb;
         end
 
         // Final search of the step at the chosen codes, with rescans and the step's S and N
-        for (int g = 0; g < LANES; g++) lane_code[g] = chosen[grid_per_lane ? g : 0];
+        for (int g = 0; g < LANES; g++) lane_code[g] = chosen[group_lane(g)];
         place_vref_windows();
         cfg_unit_en = (1 << NUM_UNITS) - 1;
         cfg_step = step;
@@ -1264,10 +1273,10 @@ module mrw_eye_tb;
       if (exp_halve != 0) halve_points++;
       if (exp_uniform == 0) split_points++;
       for (int g = 0; g < LANES; g++)
-        if (exp_mask[g] && (exp_code[g] == 0 || exp_code[g] == 127)) begin
-          end_points++;
-          break;
-        end
+      if (exp_mask[g] && (exp_code[g] == 0 || exp_code[g] == 127)) begin
+        end_points++;
+        break;
+      end
 
       if (point == abort_point) begin
         repeat (pick(0, 3)) tick();
@@ -1282,8 +1291,9 @@ module mrw_eye_tb;
       end
       for (int i = pick(0, 4); i > 0; i--) begin
         tick();
-        if (vref_seq_point_valid !== 1'b1 ||
-            !point_matches(exp_code, exp_mask, exp_uniform, exp_unit_en, exp_halve, why))
+        if (vref_seq_point_valid !== 1'b1 || !point_matches(
+                exp_code, exp_mask, exp_uniform, exp_unit_en, exp_halve, why
+            ))
           report_error($sformatf("Vref point %0d changed before its ack %s", point, why));
       end
 
@@ -1302,8 +1312,8 @@ module mrw_eye_tb;
         return;
       end
       begin
-        int left[32];
-        int right[32];
+        int left  [32];
+        int right [32];
         int found;
         found = mrw_model_eye_edges(left, right);
         mrw_model_vref_point(found, left, right);
