@@ -108,7 +108,6 @@ module mrw_formal_props_chk
   logic              frozen_d1_q;
   logic              frozen_d2_q;
   logic              armed_q;
-  logic              bulk_bad_seen_q;
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin
@@ -121,7 +120,6 @@ module mrw_formal_props_chk
       frozen_d1_q     <= 1'b0;
       frozen_d2_q     <= 1'b0;
       armed_q         <= 1'b0;
-      bulk_bad_seen_q <= 1'b0;
     end else begin
       cause_d1_q      <= cause;
       cause_d2_q      <= cause_d1_q;
@@ -132,7 +130,6 @@ module mrw_formal_props_chk
       frozen_d1_q     <= safe_drv_freeze;
       frozen_d2_q     <= frozen_d1_q;
       armed_q         <= 1'b1;
-      if (store_drv_bulk_valid && bulk_bad != '0) bulk_bad_seen_q <= 1'b1;
     end
   end
 
@@ -183,8 +180,9 @@ module mrw_formal_props_chk
 
     // Bulk words are dropped while the driver is frozen.
     assign bad_in = store_drv_bulk_valid && bulk_bad[ch] && !safe_drv_freeze;
-    assign other_write = eng_drv_trim_wr.valid || eng_drv_delta.valid || dfi_drv_load_dflt ||
-        dfi_drv_load_bulk || safe_drv_load_dflt ||
+    // Training writes and deltas never write a poisoned word, so only loads end the
+    // tracking.
+    assign other_write = dfi_drv_load_dflt || dfi_drv_load_bulk || safe_drv_load_dflt ||
         (store_drv_bulk_valid && !bulk_bad[ch] && store_drv_bulk_slot == bad_slot_q);
 
     always_ff @(posedge clk or negedge rst_n_sync) begin
@@ -243,8 +241,7 @@ module mrw_formal_props_chk
       assign pos_now = POS_W'(delay_now[i].ui) * POS_W'(TAPS_PER_UI) + POS_W'(delay_now[i].tap);
       assign pos_before = POS_W'(delay_q[i].ui) * POS_W'(TAPS_PER_UI) + POS_W'(delay_q[i].tap);
       assign move = pos_now - pos_before;
-      assign legal = delay_now[i].tap < 8'(TAPS_PER_UI) && delay_q[i].tap < 8'(TAPS_PER_UI) &&
-          !bulk_bad_seen_q;
+      assign legal = delay_now[i].tap < 8'(TAPS_PER_UI) && delay_q[i].tap < 8'(TAPS_PER_UI);
 
       a_delta_size :
       assert property (@(posedge clk) disable iff (!rst_n_sync)

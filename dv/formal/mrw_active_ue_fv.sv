@@ -1,4 +1,4 @@
-// An uncorrectable codeword held in an active word is reported to the safe state.
+// An uncorrectable codeword held in an active word is reported to the safe state and never reaches the trim bus.
 module mrw_active_ue_fv
   import mrw_pkg::*;
 #(
@@ -102,7 +102,8 @@ module mrw_active_ue_fv
   assign bulk_bad = (!parity && syndrome != '0) || (parity && syndrome > 5'(TRIM_CW_W - 1));
 
   // TRACKING OF THE WATCHED WORD
-  // Any other write or load may overwrite the word, so it ends the tracking.
+  // A load may overwrite the word, so it ends the tracking. Training writes and
+  // deltas do not, because a poisoned word takes neither.
   logic       bad_in;
   logic       other_write;
   logic       bad_q;
@@ -124,8 +125,7 @@ module mrw_active_ue_fv
   // Bulk words are dropped while the safe state holds the driver frozen.
   assign bad_in = store_drv_bulk_valid && store_drv_bulk_slot == watch_slot && bulk_bad &&
       bulk_clean_q && !safe_drv_freeze;
-  assign other_write = eng_drv_trim_wr.valid || eng_drv_delta.valid || dfi_drv_load_dflt ||
-      dfi_drv_load_bulk || safe_drv_load_dflt ||
+  assign other_write = dfi_drv_load_dflt || dfi_drv_load_bulk || safe_drv_load_dflt ||
       (store_drv_bulk_valid && store_drv_bulk_slot == watch_slot && !bulk_bad);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,9 +148,52 @@ module mrw_active_ue_fv
     if (bad_q && age_q >= 3'(UE_LIMIT)) assert (reported_q || drv_safe_active_ue.valid);
   end
 
+  // TRIM BUS HOLDS
+  // The bus takes a word's value one cycle after the word, so the output of the
+  // watched word must not move in the cycle after the word held bad data.
+  logic        bad_d1_q;
+  logic [15:0] bus_now;
+  logic [15:0] bus_q;
+  logic        on_bus;
+
+  always_comb begin
+    bus_now = '0;
+    on_bus  = 1'b1;
+    if (watch_slot < SLOT_W'(SLOT_WR_DQ0)) begin
+      bus_now = trim_rd_dq[0][0][watch_slot[2:0]];
+    end else if (watch_slot < SLOT_W'(SLOT_WL_DQS)) begin
+      bus_now = trim_wr_dq[0][0][watch_slot[2:0]];
+    end else if (watch_slot == SLOT_W'(SLOT_WL_DQS)) begin
+      bus_now = trim_wl_dqs[0][0];
+    end else if (watch_slot == SLOT_W'(SLOT_GATE)) begin
+      bus_now = trim_gate[0][0];
+    end else if (watch_slot == SLOT_W'(SLOT_RD_VREF)) begin
+      bus_now = 16'(trim_rd_vref[0][0]);
+    end else if (watch_slot == SLOT_W'(SLOT_CA_DLY)) begin
+      bus_now = trim_ca_dly[0];
+    end else begin
+      on_bus = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_d1_q <= 1'b0;
+      bus_q    <= '0;
+    end else begin
+      bad_d1_q <= bad_q;
+      bus_q    <= bus_now;
+    end
+  end
+
+  always_comb begin
+    if (bad_d1_q && on_bus) assert (bus_now == bus_q);
+  end
+
   // REACHABILITY
   always_comb begin
     cover (bad_q && age_q == 3'(UE_LIMIT));
+    cover (bad_d1_q && on_bus && eng_drv_delta.valid && dfi_drv_win_open[0]);
   end
 
 endmodule

@@ -51,30 +51,9 @@ module mrw_delta_size_fv
     end
   end
 
-  // CORRECTABLE BULK DATA
-  // The store sends corrected codewords. An uncorrectable one sends the block to the
-  // safe state, which is the active-word proof, so it is kept out of this one.
-  trim_cw_t       bulk_cw;
-  logic     [4:0] syndrome;
-  logic           parity;
-
-  assign bulk_cw = store_drv_bulk_cw[0];
-  assign parity  = ^bulk_cw;
-
-  always_comb begin
-    syndrome = '0;
-    for (int unsigned p = 1; p < TRIM_CW_W; p++) begin
-      if (bulk_cw[p]) syndrome ^= 5'(p);
-    end
-  end
-
-  always_comb begin
-    if (store_drv_bulk_valid) begin
-      assume (parity || syndrome == '0);
-      assume (!parity || syndrome <= 5'(TRIM_CW_W - 1));
-    end
-  end
-
+  // ANY BULK DATA
+  // An uncorrectable bulk word poisons its active word, which no delta may then
+  // move, so bulk codewords are left free.
   `include "mrw_trim_driver_fv_dut.svh"
 
   // CYCLES WITH A DELTA AND NOTHING ELSE
