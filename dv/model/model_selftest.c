@@ -818,7 +818,7 @@ static void run_job(int fsp)
                 int u;
                 for (u = 0; u < device_units(e->ev[1]); u++)
                     if (device_pass(e->ev[1], u))
-                        value |= 1 << u;
+                        value |= (int)(1u << u);
             }
             mrw_model_job_result(value);
         }
@@ -1000,6 +1000,28 @@ static void test_job_write(void)
     expect_event("wr read", first_wr + 2, EV_CMD, 3, 0, 0);
     expect_int("wr read data", events[first_wr + 2].data[0], 0);
     expect_int("wr status", mrw_model_job_step_err(), 0);
+}
+
+static void test_job_wide(void)
+{
+    int i;
+
+    /*
+     * Four lanes (32 units) at T 256, RD_DQ, P 1, S 32, F 4, N 32. Unit u passes
+     * 300 + 5u .. 360 + 5u, so its centre is 330 + 5u = 1 UI + 74 + 5u taps.
+     */
+    mrw_model_build(1, 4, 256, 2);
+    device_reset(4, 256);
+    for (i = 0; i < 32; i++) {
+        device.lo[3][i] = 300 + 5 * i;
+        device.hi[3][i] = 360 + 5 * i;
+    }
+    setup_job_regs(0x00040108, 0x0420, 0x20);
+    run_job(0);
+    for (i = 0; i < 32; i++)
+        expect_int("wide centre", mrw_model_job_word(0, 32 * (i / 8) + i % 8), 0x0100 + 74 + 5 * i);
+    expect_int("wide coarse", count_events(EV_TRIM, 2, 0), 32);
+    expect_int("wide status", mrw_model_job_step_err(), 0);
 }
 
 static void test_job_2d(void)
@@ -1243,6 +1265,23 @@ static void test_chan(void)
     expect_int("osc invalid base", mrw_model_osc_desired(0x100000, 1000, 0x03E8, 256, &desired), 1);
     expect_int("osc zero count", mrw_model_osc_desired(0x100000, 0, 0x83E8, 256, &desired), 1);
     expect_int("osc zero base", mrw_model_osc_desired(0x100000, 5, 0x8000, 256, &desired), 1);
+
+    /* Deltas at T 64: 0x0003 - 4 saturates at {0, 0}; {255, 62} + 4 at {255, 63} */
+    {
+        int saturated = 0;
+        expect_int("delta carry", mrw_model_delta_word(0x013E, 3, 0, &saturated), 0x0201);
+        expect_int("delta carry flag", saturated, 0);
+        expect_int("delta borrow", mrw_model_delta_word(0x0201, -4, 0, &saturated), 0x013D);
+        expect_int("delta floor", mrw_model_delta_word(0x0003, -4, 0, &saturated), 0x0000);
+        expect_int("delta floor flag", saturated, 1);
+        expect_int("delta top", mrw_model_delta_word(0xFF3E, 4, 0, &saturated), 0xFF3F);
+        expect_int("delta top flag", saturated, 1);
+        expect_int("offset down", mrw_model_delta_word(0x0002, -4, 1, &saturated), 0xFFFE);
+        expect_int("offset flag", saturated, 0);
+        expect_int("offset top", mrw_model_delta_word(0x7FFE, 3, 1, &saturated), 0x7FFF);
+        expect_int("offset top flag", saturated, 1);
+        expect_int("offset bottom", mrw_model_delta_word(0x8001, -2, 1, &saturated), 0x8000);
+    }
 }
 
 /* ------------------------------------------------------------------ */
@@ -1306,6 +1345,7 @@ int mrw_model_selftest(void)
     test_job_ca();
     test_job_wl_gate();
     test_job_write();
+    test_job_wide();
     test_job_2d();
     test_job_osc();
     test_restore();

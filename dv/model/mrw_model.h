@@ -123,6 +123,7 @@ int mrw_model_true_window(int ch, int step, int unit, int vref, int *lo, int *hi
 /* OSCILLATOR CONVERSION */
 int mrw_model_osc_desired(int k, int count, int base_word, int window, int *desired);
 int mrw_model_osc_lane_step(int desired, int ofs_word);
+int mrw_model_delta_word(int word, int step, int is_offset, int *saturated);
 
 /* GATE STEP */
 int mrw_model_gate_probe_writes(int lanes, int uniform, int mask, const int *pos, int *slot,

@@ -179,3 +179,27 @@ int mrw_model_osc_lane_step(int desired, int ofs_word)
     int step = desired - applied;
     return step > 4 ? 4 : (step < -4 ? -4 : step);
 }
+
+/* One word of a delta (Update windows, Deltas): a delay moves as a linear position and an
+   offset as a signed 16-bit count, both saturating; saturated is set when the exact result
+   leaves the range */
+int mrw_model_delta_word(int word, int step, int is_offset, int *saturated)
+{
+    *saturated = 0;
+    if (is_offset) {
+        int value = (short)(word & 0xFFFF) + step;
+        if (value > 0x7FFF || value < -0x8000) {
+            *saturated = 1;
+            value = value > 0 ? 0x7FFF : -0x8000;
+        }
+        return value & 0xFFFF;
+    } else {
+        int position = mrw_linear(word & 0xFFFF) + step;
+        int top = 256 * mrw_build.taps - 1;
+        if (position < 0 || position > top) {
+            *saturated = 1;
+            position = position < 0 ? 0 : top;
+        }
+        return mrw_split_word(position);
+    }
+}

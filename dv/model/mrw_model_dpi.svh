@@ -82,6 +82,8 @@ import "DPI-C" function int mrw_model_osc_desired(input int k, input int count,
                                                   input int base_word, input int window,
                                                   output int desired);
 import "DPI-C" function int mrw_model_osc_lane_step(input int desired, input int ofs_word);
+import "DPI-C" function int mrw_model_delta_word(input int word, input int step, input int is_offset,
+                                                 output int saturated);
 
 // GATE STEP
 import "DPI-C" function int mrw_model_gate_probe_writes(input int lanes, input int uniform,

@@ -431,7 +431,7 @@ int mrw_grid_unit_en(const mrw_grid_t *grid)
         return bit_set(grid->point_groups, 0) ? unit_mask(8 * grid->lanes) : 0;
     for (g = 0; g < grid->groups; g++)
         if (bit_set(grid->point_groups, g))
-            units |= 0xFF << (8 * g);
+            units |= (int)(0xFFu << (8 * g));
     return units;
 }
 
