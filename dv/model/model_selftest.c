@@ -1284,6 +1284,61 @@ static void test_chan(void)
     }
 }
 
+
+/* ------------------------------------------------------------------ */
+/* OWED RESPONSES                                                     */
+/* ------------------------------------------------------------------ */
+
+static void test_rsp(void)
+{
+    mrw_model_build(2, 2, 64, 4);
+
+    /*
+     * STEP_LIMIT 10. Channel 0 is owed an RDQ_CAL (2 beats) and an MRR; an MRW is owed
+     * nothing. The RDQ_CAL's first beat goes to the engines; a stop in cycle 5 turns the
+     * rest stale, the second beat included. The MRR's beat in cycle 14 (t + 9) is still
+     * stale; had it come in cycle 15 the give-up would have come first.
+     */
+    mrw_model_rsp_reset(10);
+    mrw_model_rsp_command(1, 0, 4, 0);
+    mrw_model_rsp_command(2, 0, 1, 0);
+    mrw_model_rsp_command(2, 1, 0, 0);
+    expect_int("owed", mrw_model_rsp_owed(0), 2);
+    expect_int("beat 0", mrw_model_rsp_beat(3, 0, 0), 0);
+    mrw_model_rsp_stop(5);
+    expect_int("stale", mrw_model_rsp_stale(0), 2);
+    expect_int("beat 1 stale", mrw_model_rsp_beat(6, 0, 1), 1);
+    expect_int("no give-up at t + 9", mrw_model_rsp_check(14), 0);
+    expect_int("mrr stale", mrw_model_rsp_beat(14, 0, 1), 1);
+    expect_int("nothing left", mrw_model_rsp_check(15), 0);
+    expect_int("no rsp err", mrw_model_rsp_err(), 0);
+
+    /* Nothing owed: dropped with RSP_ERR, and so is a channel beyond NUM_CH */
+    expect_int("unowed beat", mrw_model_rsp_beat(16, 1, 1), 2);
+    expect_int("rsp err", mrw_model_rsp_err(), 1);
+    mrw_model_rsp_reset(10);
+    expect_int("channel 3", mrw_model_rsp_beat(1, 3, 1), 2);
+
+    /*
+     * A command taken while the fault is latched is stale at once; channel 1 and then
+     * channel 0 turn stale, and the give-up 10 cycles after the last one names channel 0.
+     * A beat after it is judged by the cleared counts.
+     */
+    mrw_model_rsp_reset(10);
+    mrw_model_rsp_command(3, 1, 8, 1);
+    mrw_model_rsp_command(7, 0, 3, 1);
+    expect_int("give-up early", mrw_model_rsp_check(16), 0);
+    expect_int("give-up", mrw_model_rsp_check(17), 1);
+    expect_int("cleared", mrw_model_rsp_stale(1), 0);
+    expect_int("late beat", mrw_model_rsp_beat(18, 1, 0), 2);
+
+    /* STEP_LIMIT 0 acts as 1 */
+    mrw_model_rsp_reset(0);
+    mrw_model_rsp_command(3, 1, 6, 1);
+    expect_int("limit 0 same cycle", mrw_model_rsp_check(3), 0);
+    expect_int("limit 0 next cycle", mrw_model_rsp_check(4), 2);
+}
+
 /* ------------------------------------------------------------------ */
 /* GATE STEP WRITES                                                   */
 /* ------------------------------------------------------------------ */
@@ -1350,6 +1405,7 @@ int mrw_model_selftest(void)
     test_job_osc();
     test_restore();
     test_chan();
+    test_rsp();
     mrw_model_build(2, 2, 64, 4);
     printf("%d checks, %d failed\n", checks, failures);
     printf(failures ? "SELFTEST FAILED\n" : "SELFTEST PASSED\n");

@@ -132,6 +132,18 @@ int mrw_model_gate_final_writes(int lanes, int found, const int *center, const i
                                 int *slot, int *data);
 double mrw_model_true_center(int lo_lin, int hi_lin);
 
+/* OWED RESPONSES */
+enum { MRW_RSP_ENGINE = 0, MRW_RSP_STALE = 1, MRW_RSP_DROPPED = 2 };
+
+void mrw_model_rsp_reset(int step_limit);
+int mrw_model_rsp_check(long long cycle);
+void mrw_model_rsp_stop(long long cycle);
+void mrw_model_rsp_command(long long cycle, int ch, int op, int stale_now);
+int mrw_model_rsp_beat(long long cycle, int ch, int last);
+int mrw_model_rsp_owed(int ch);
+int mrw_model_rsp_stale(int ch);
+int mrw_model_rsp_err(void);
+
 /* SELFTEST */
 int mrw_model_selftest(void);
 

@@ -85,6 +85,18 @@ import "DPI-C" function int mrw_model_osc_lane_step(input int desired, input int
 import "DPI-C" function int mrw_model_delta_word(input int word, input int step, input int is_offset,
                                                  output int saturated);
 
+// OWED RESPONSES
+// Beat judgement: 0 to the engines, 1 stale and discarded, 2 dropped with RSP_ERR.
+import "DPI-C" function void mrw_model_rsp_reset(input int step_limit);
+import "DPI-C" function int mrw_model_rsp_check(input longint cycle);
+import "DPI-C" function void mrw_model_rsp_stop(input longint cycle);
+import "DPI-C" function void mrw_model_rsp_command(input longint cycle, input int ch, input int op,
+                                                   input int stale_now);
+import "DPI-C" function int mrw_model_rsp_beat(input longint cycle, input int ch, input int last);
+import "DPI-C" function int mrw_model_rsp_owed(input int ch);
+import "DPI-C" function int mrw_model_rsp_stale(input int ch);
+import "DPI-C" function int mrw_model_rsp_err();
+
 // GATE STEP
 import "DPI-C" function int mrw_model_gate_probe_writes(input int lanes, input int uniform,
                                                         input int mask, input int pos[32],

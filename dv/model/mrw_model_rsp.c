@@ -1,0 +1,119 @@
+#include "mrw_model_int.h"
+
+#include <string.h>
+
+/*
+ * Owed and stale responses per channel (interface spec, Owed responses). The caller
+ * gives the cycle of every event; events of one cycle are handed in the order give-up
+ * check, stop, commands, beats.
+ */
+typedef struct {
+    int step_limit;
+    int owed[MAX_CH];
+    int stale[MAX_CH];
+    int in_flight[MAX_CH]; /* judgement of a response whose first beat has arrived, or -1 */
+    long long last_stale;  /* cycle a response last turned stale */
+    int rsp_err;
+} mrw_rsp_t;
+
+static mrw_rsp_t rsp;
+
+static int op_has_response(int op)
+{
+    return op == 1 || op == 3 || op == 4 || op == 6 || op == 7 || op == 8;
+}
+
+void mrw_model_rsp_reset(int step_limit)
+{
+    int ch;
+    memset(&rsp, 0, sizeof(rsp));
+    rsp.step_limit = step_limit < 1 ? 1 : step_limit;
+    for (ch = 0; ch < MAX_CH; ch++)
+        rsp.in_flight[ch] = -1;
+}
+
+/* Give-up in this cycle: returns the lowest channel with a stale response plus one, or 0 */
+int mrw_model_rsp_check(long long cycle)
+{
+    int lowest = -1;
+    int ch;
+    if (cycle - rsp.last_stale < rsp.step_limit)
+        return 0;
+    for (ch = mrw_build.num_ch - 1; ch >= 0; ch--)
+        if (rsp.stale[ch])
+            lowest = ch;
+    if (lowest < 0)
+        return 0;
+    for (ch = 0; ch < MAX_CH; ch++)
+        rsp.stale[ch] = 0;
+    return lowest + 1;
+}
+
+/* Stop by a step limit or safe-state entry: everything owed turns stale */
+void mrw_model_rsp_stop(long long cycle)
+{
+    int ch;
+    int turned = 0;
+    for (ch = 0; ch < MAX_CH; ch++) {
+        if (rsp.owed[ch]) {
+            rsp.stale[ch] += rsp.owed[ch];
+            rsp.owed[ch] = 0;
+            turned = 1;
+        }
+        if (rsp.in_flight[ch] == MRW_RSP_ENGINE)
+            rsp.in_flight[ch] = MRW_RSP_STALE;
+    }
+    if (turned)
+        rsp.last_stale = cycle;
+}
+
+/* A command taken; stale_now when no engine waits for its response */
+void mrw_model_rsp_command(long long cycle, int ch, int op, int stale_now)
+{
+    if (ch < 0 || ch >= MAX_CH || !op_has_response(op))
+        return;
+    if (stale_now) {
+        rsp.stale[ch]++;
+        rsp.last_stale = cycle;
+    } else {
+        rsp.owed[ch]++;
+    }
+}
+
+/* One response beat: returns MRW_RSP_ENGINE, MRW_RSP_STALE or MRW_RSP_DROPPED */
+int mrw_model_rsp_beat(long long cycle, int ch, int last)
+{
+    int judgement;
+    (void)cycle;
+    if (ch < 0 || ch >= mrw_build.num_ch) {
+        rsp.rsp_err = 1;
+        return MRW_RSP_DROPPED;
+    }
+    judgement = rsp.in_flight[ch];
+    if (judgement < 0) {
+        if (rsp.stale[ch])
+            judgement = MRW_RSP_STALE;
+        else if (rsp.owed[ch])
+            judgement = MRW_RSP_ENGINE;
+        else
+            judgement = MRW_RSP_DROPPED;
+    }
+    if (judgement == MRW_RSP_DROPPED)
+        rsp.rsp_err = 1;
+    if (last) {
+        if (judgement == MRW_RSP_STALE && rsp.stale[ch])
+            rsp.stale[ch]--;
+        else if (judgement == MRW_RSP_ENGINE && rsp.owed[ch])
+            rsp.owed[ch]--;
+        rsp.in_flight[ch] = -1;
+    } else {
+        rsp.in_flight[ch] = judgement;
+    }
+    return judgement;
+}
+
+int mrw_model_rsp_owed(int ch) { return ch >= 0 && ch < MAX_CH ? rsp.owed[ch] : 0; }
+
+int mrw_model_rsp_stale(int ch) { return ch >= 0 && ch < MAX_CH ? rsp.stale[ch] : 0; }
+
+int mrw_model_rsp_err(void) { return rsp.rsp_err; }
