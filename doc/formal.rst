@@ -44,8 +44,8 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - T = 32
      - smtbmc bitwuzla
      - bounded, depth 24 (23 cycles after reset)
-     - pass
-     - 481
+     - time-out, steps 0 to 17 clean
+     - 540
      - ``make formal``
    * - Trim bus changes only two cycles after a granted cause
      - ``mrw_trim_driver``
@@ -53,15 +53,16 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - k-induction, k = 3, unbounded
      - pass
-     - 39
+     - 105
      - ``make formal``
-   * - Uncorrectable active word reported within 4 cycles
+   * - Uncorrectable active word reported within 4 cycles and held off the
+       trim bus
      - ``mrw_trim_driver``
      - T = 32
      - smtbmc bitwuzla
      - bounded, depth 10
      - pass
-     - 30
+     - 463
      - ``make formal``
    * - Every single flip corrected, every double flip flagged
      - ``mrw_secded_enc``, ``mrw_secded_dec``
@@ -69,7 +70,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - exhaustive, combinational
      - pass
-     - 146
+     - 206
      - ``make formal``
    * - Gate step within -4 to +4 taps
      - ``mrw_drift_track``
@@ -77,7 +78,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 2
+     - 18
      - ``make formal``
    * - Engine delta step within -4 to +4 taps
      - ``mrw_train_engine``
@@ -85,7 +86,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 6
+     - 218
      - ``make formal``
    * - A delta moves a delay by at most 4 taps
      - ``mrw_trim_driver``
@@ -93,14 +94,17 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - bounded, depth 7
      - pass
-     - 275
+     - 410
      - ``make formal``
 
 The times come from one run of ``make formal`` on a shared machine with a
-load average near 40 on 8 cores, so they are upper figures. The whole target
-took 8 minutes of wall-clock time, and every cover task reached its covers. The
-lockstep task ran 481 s against the 540 s limit of one task, so a slower
-machine can time it out.
+load average near 90 on 8 cores, so they are upper figures, and every cover
+task reached its covers. The lockstep task reached the 540 s limit of one task
+in that run and in a run of its own, after checking steps 0 to 17 of 24 with
+no failure, so ``make formal`` failed on it. An earlier run of the same task
+at a load near 40, before the engine grew its eye-search and sequencer
+units, passed in 481 s. The lockstep task is a known issue until it passes
+again within the limit.
 
 Properties
 ----------
@@ -125,8 +129,11 @@ Decode or safe state
   trace. When a bulk load writes that slot with a codeword that the wrapper's
   own decoder, written from the SECDED code definition, finds uncorrectable,
   ``drv_safe_active_ue.valid`` must be raised within 4 cycles of the word
-  landing, unless the word is overwritten first. The bound of 4 cycles is our
-  choice within the 64-cycle safe-state budget, not a figure of the
+  landing, unless a load overwrites it first. In the cycle after each cycle in
+  which the word holds the bad codeword, the watched word's trim-bus output
+  must not move. Training writes and deltas are left free and do not end the
+  tracking, because a poisoned word takes neither. The bound of 4 cycles is
+  our choice within the 64-cycle safe-state budget, not a figure of the
   specification. The SECDED proof covers the decoder itself for every data
   value and every pair of flipped bits.
 
@@ -146,10 +153,9 @@ Assumptions
   defined slots, and ``store_drv_bulk_done`` comes in a later cycle than the
   last slot. A bulk load that meets a default load is not tracked, because the
   default load may cancel it.
-* Delta proof: engine steps are within -4 to +4, and bulk codewords are
-  correctable, because the store sends corrected codewords. Delay words whose
-  tap field is not below ``T`` are not checked, because only an illegal write
-  makes them.
+* Delta proof: engine steps are within -4 to +4. Delay words whose tap field
+  is not below ``T`` are not checked, because only an illegal write makes
+  them. Bulk codewords are free, uncorrectable ones included.
 
 Known issues
 ------------
@@ -158,11 +164,11 @@ Known issues
   while the safe state held the driver frozen, and the driver drops bulk words
   then. With that case taken out of the wrapper the bounded proof passes. The
   4-cycle bound is our own choice, well inside the 64-cycle safe-state budget.
-* A delta applied to a word that holds an uncorrectable codeword moved that
+* A delta applied to a word that held an uncorrectable codeword moved that
   delay on the bus by 19 taps, with a step of 0, in a counterexample of the
-  delta wrapper before the correctable-data assumption was added. The safe
-  state loads defaults afterwards, but until then the bus shows a value
-  re-encoded from uncorrected data.
+  delta wrapper, because the delta re-encoded the uncorrected data. The
+  driver now poisons such a word and drops a delta on its lane, and the delta
+  proof runs without the correctable-data assumption it needed before.
 * PDR ran for more than 15 minutes without a result on the window, decode and
   delta wrappers, and the window was then proved by k-induction instead.
   k-induction with k = 4 failed in the induction step for the decode and delta
@@ -187,11 +193,11 @@ Assertion                    Checks
 ``a_delta_size``             each delay by at most 4 taps
 ============================ ==================================================
 
-The simulation forms differ from the wrappers in two details. A simulation
+The simulation forms differ from the wrappers in one detail. A simulation
 cannot choose one slot for the whole run, so the decode check follows the
-latest uncorrectable bulk word of each channel. The delta check is switched off
-for the rest of a run once an uncorrectable bulk word has been seen, which
-matches the correctable-data assumption of the delta proof.
+latest uncorrectable bulk word of each channel. The bus side of the poisoned
+word is checked in simulation by the trim driver's own checker, for every
+word.
 
 We ran the 44 ``mrw_tb`` lines of the test list, with the checker compiled
 in, through the simulator, and all 44 passed with no assertion of the checker
