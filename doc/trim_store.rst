@@ -225,6 +225,12 @@ stream that is asked for in cycle ``g`` starts a cycle later.
 The minimum gap of three cycles leaves a free cycle after every write-back,
 so with N of 1 or 2 the scrubber cannot take every cycle from APB.
 
+The write-back runs from the RAM's read data through the bank's decoder to
+the RAM's write port in one cycle. This is the one path in the store that
+starts and ends at the macro, and it has not been timed by ``make synth``
+yet. If it fails, the write-back moves one cycle later and the lock grows to
+two cycles.
+
 Error reports
 -------------
 
