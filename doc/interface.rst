@@ -988,6 +988,16 @@ the gate around its trained value, ``c_k1 = c_k2 =`` the gate word, with
 tracking) is applied as a training write and whose count becomes the new
 OSC_BASE.
 
+* The re-centre sends no MRW. Every lane takes part and is found, its fine
+  probes are word writes per lane, and every lane's centre is written, lane
+  0 first.
+* The measurement is the one of the OSC step, with ``b`` from the OSC_BASE
+  word that step wrote. When the count is not rejected and ``desired`` is
+  not 0, every WR_DQ word of the channel is written, in unit order, with its
+  delay moved by ``desired`` taps (not limited to 4), saturating at
+  ``{0, 0}`` and ``{255, T - 1}``. WR_OFS is not written. Then the OSC_BASE
+  word is written with ``{1, n}``, also after a rejected count.
+
 FIFO data
 ~~~~~~~~~
 
