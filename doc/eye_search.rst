@@ -57,6 +57,8 @@ Port                        Behaviour
                             the same cycle.
 ``seq_eye_rescan``          Captured at the start. Low gives exactly one pass, as in the gate
                             step.
+``seq_eye_recenter``,       Captured at the start. A re-centre start skips the coarse scan, see
+``seq_eye_center``          Re-centre start.
 ``eye_seq_probe_valid``     High from the cycle a probe is offered until the cycle of
                             ``seq_eye_probe_ack``, inclusive. Mask and positions are stable
                             meanwhile.
@@ -92,6 +94,7 @@ Register            Width   Source
 ``points_q``        8       N (coarse points), grown at each rescan pass
 ``passes_q``        3       P
 ``rescan_q``        1       ``seq_eye_rescan``
+``recenter_q``      1       ``seq_eye_recenter``
 ``range_start_q``   16      R0, for the rescan passes
 ``scan_len_q``      10      S + F of the pass, one more than the fine probes
 ``coarse_pos_q``    2 x 10  R0, widened
@@ -296,6 +299,28 @@ plus the sequencer's trim writes and settle time per probe. The worst search
 (S = T = 256, F small, some unit never found) runs nine passes, the last ones
 at 255 points.
 
+Re-centre start
+---------------
+
+The closing pass of a training job re-centres the gate of every lane with
+the two fine scans only, around the trained gate word and with S = T
+(*Morwong-PHY interface specification*, Steps, Closing pass). A start with
+``seq_eye_recenter`` high does this. In the start cycle the controller sends
+``EOP_RECENTER`` instead of ``EOP_RESTART``, which clears the unit datapath
+like a restart but marks every enabled unit as found in this pass, with
+``c_k1 = c_k2 = seq_eye_center[u]``. SETUP then splits S and F as usual and
+goes to LEFT instead of COARSE, and the search ends after the right scan:
+
+* the fine scans are exactly steps 3 and 4 with the given S and F, and a
+  position below 0 is not probed and counts as a fail;
+* an edge whose filter never fires stays at the given centre;
+* ``seq_eye_points`` is not used, and ``seq_eye_rescan`` is ignored, because
+  every enabled unit is found;
+* ``eye_seq_found`` equals ``seq_eye_unit_en`` at ``done``.
+
+No extra per-unit register is needed, since the centres go straight into the
+edge registers.
+
 Centre
 ------
 
@@ -344,6 +369,8 @@ Cases the specification leaves open
 * S is not limited to 1 to T by this unit. The setup split handles any S up
   to 511, and S = 0 finds nothing unless F = 0. A search with rescans and S
   of 0 or 1 runs one pass.
+* A re-centre start with ``seq_eye_unit_en`` empty offers no probe and ends
+  with nothing found.
 * ``eye_seq_probe_uniform`` marks the coarse probes only. A fine probe is
   never uniform, even when all of its units sit at one position.
 * The centre and the edges of a unit that was not found are 0.
@@ -372,8 +399,9 @@ checks the following.
   position for all units and covers exactly the enabled units not found in an
   earlier pass. A fine probe covers only units found in the current pass.
   Every masked tap is below T.
-* A rescan pass starts only in a search with rescans, with S of 2 or more
-  and some enabled unit not found. A search with rescans and some coarse
+* A rescan pass starts only in a search with rescans and no re-centre, with
+  S of 2 or more and some enabled unit not found. A re-centre search offers
+  no coarse probe and ends with every enabled unit found. A search with rescans and some coarse
   point ends with every enabled unit found, or with S below 2.
 * ``done`` is a one-cycle pulse, and ``found`` is within ``unit_en``.
 * At ``done``, for each found unit, with S the step of the pass that found
@@ -398,3 +426,5 @@ coarse grid), ``eye_rescan_mixed`` (bits with no eye next to narrow ones),
 ``eye_rescan_noise`` (random passes near the edges) and ``eye_rescan_random``
 (with clears and resets), run at T = 32, 64, 100 and 256 in the test list.
 Each of them fails when its stimulus reaches no rescan probe.
+``eye_recenter`` runs re-centre starts around centres that have moved by up
+to S from the eye, some of them close to 0, with noise and clears.

@@ -122,6 +122,8 @@ Port                      Dir Type                    Meaning
 ``seq_eye_points``        in  [7:0]                   N
 ``seq_eye_passes``        in  [2:0]                   P
 ``seq_eye_rescan``        in  logic                   run rescan passes (interface spec, step 5)
+``seq_eye_recenter``      in  logic                   re-centre start, no coarse scan
+``seq_eye_center``        in  delay_t [NUM_UNITS-1:0] ``c_k1 = c_k2`` per unit, re-centre start
 ``eye_seq_probe_valid``   out logic                   a probe position is ready
 ``eye_seq_probe_uniform`` out logic                   every unit in the mask is at probe_pos[0]
 ``eye_seq_probe_mask``    out [NUM_UNITS-1:0]         units taking part in this probe
@@ -147,29 +149,29 @@ a 2D step (interface spec, Two-dimensional search). It names grid points and
 scores them from the eye search's edges. The sequencer sets the Vrefs and
 runs the eye search of every point.
 
-========================= === ====================== ===========================================================
-Port                      Dir Type                   Meaning
-========================= === ====================== ===========================================================
-``seq_vref_clear``        in  logic                  synchronous clear (abort)
-``seq_vref_start``        in  logic                  pulse, starts a grid with the values below
-``seq_vref_grid``         in  vref_grid_t            coarse grid of the step
-``seq_vref_per_lane``     in  logic                  1: a group per lane (RD_2D); 0: one group (WR_2D)
-``seq_vref_dflt``         in  [L-1:0][6:0]           code per group read at the step start (group 0 only when 0)
-``vref_seq_point_valid``  out logic                  a grid point is ready, held until the ack
-``vref_seq_code``         out [L-1:0][6:0]           code per group of the point; after done, the chosen codes
-``vref_seq_group_mask``   out [L-1:0]                groups taking part in the point
-``vref_seq_uniform``      out logic                  every group taking part is at ``vref_seq_code[0]``
-``vref_seq_unit_en``      out [NUM_UNITS-1:0]        units of the point's search
-``vref_seq_halve``        out logic                  the point's search uses ``S'`` and ``N'``
-``seq_vref_point_ack``    in  logic                  pulse, Vrefs set and the point's search started
-``eye_seq_done``          in  logic                  the point's search ended; the unit reads the edges
+========================= === ======================= ===========================================================
+Port                      Dir Type                    Meaning
+========================= === ======================= ===========================================================
+``seq_vref_clear``        in  logic                   synchronous clear (abort)
+``seq_vref_start``        in  logic                   pulse, starts a grid with the values below
+``seq_vref_grid``         in  vref_grid_t             coarse grid of the step
+``seq_vref_per_lane``     in  logic                   1: a group per lane (RD_2D); 0: one group (WR_2D)
+``seq_vref_dflt``         in  [L-1:0][6:0]            code per group read at the step start (group 0 only when 0)
+``vref_seq_point_valid``  out logic                   a grid point is ready, held until the ack
+``vref_seq_code``         out [L-1:0][6:0]            code per group of the point; after done, the chosen codes
+``vref_seq_group_mask``   out [L-1:0]                 groups taking part in the point
+``vref_seq_uniform``      out logic                   every group taking part is at ``vref_seq_code[0]``
+``vref_seq_unit_en``      out [NUM_UNITS-1:0]         units of the point's search
+``vref_seq_halve``        out logic                   the point's search uses ``S'`` and ``N'``
+``seq_vref_point_ack``    in  logic                   pulse, Vrefs set and the point's search started
+``eye_seq_done``          in  logic                   the point's search ended; the unit reads the edges
 ``eye_seq_found``         in  [NUM_UNITS-1:0]
 ``eye_seq_left``          in  delay_t [NUM_UNITS-1:0]
 ``eye_seq_right``         in  delay_t [NUM_UNITS-1:0]
-``vref_seq_done``         out logic                  pulse, the grid is finished and ``vref_seq_code`` is chosen
-``vref_seq_found``        out [L-1:0]                group has a score above 0, with done and after
+``vref_seq_done``         out logic                   pulse, the grid is finished and ``vref_seq_code`` is chosen
+``vref_seq_found``        out [L-1:0]                 group has a score above 0, with done and after
 ``vref_seq_signature``    out [15:0]
-========================= === ====================== ===========================================================
+========================= === ======================= ===========================================================
 
 The engine folds ``vref_seq_signature`` into the eye search's slice of
 ``eng_ls_signature`` (XOR).

@@ -16,6 +16,7 @@ module mrw_eye_ctrl
     input  logic     [          7:0] seq_eye_points,
     input  logic     [          2:0] seq_eye_passes,
     input  logic                     seq_eye_rescan,
+    input  logic                     seq_eye_recenter,
     input  logic                     seq_eye_probe_ack,
     input  logic                     seq_eye_pass_valid,
     output logic                     eye_seq_probe_valid,
@@ -80,7 +81,7 @@ module mrw_eye_ctrl
   } step_e;
 
   localparam int unsigned STATE_W = 3 + 4 + 2 * NUM_UNITS + STEP_W + RUN_W + POINT_W + COUNT_W +
-      1 + DELAY_W + ACC_W + MIN_LEN_W + 4 * FIELD_W + 2 * SCAN_W + 2 * FIELD_W + POINT_W + COUNT_W;
+      2 + DELAY_W + ACC_W + MIN_LEN_W + 4 * FIELD_W + 2 * SCAN_W + 2 * FIELD_W + POINT_W + COUNT_W;
   localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
   function automatic eye_pos_t widen(input delay_t pos);
@@ -117,6 +118,7 @@ module mrw_eye_ctrl
   logic [POINT_W-1:0] points_q;
   logic [COUNT_W-1:0] passes_q;
   logic rescan_q;
+  logic recenter_q;  // no coarse phase, c_k1 = c_k2 = the given centre
   delay_t range_start_q;
 
   // setup loops
@@ -171,7 +173,7 @@ module mrw_eye_ctrl
   // found is final for the pass wherever this is used: after the right scan, or after a
   // coarse scan that found nothing.
   assign missing = unit_en_q & ~unit_ctrl_found;
-  assign rescan_due = rescan_q && coarse_step_q >= STEP_W'(2) && missing != '0;
+  assign rescan_due = rescan_q && !recenter_q && coarse_step_q >= STEP_W'(2) && missing != '0;
   assign half_step = coarse_step_q >> 1;
   assign grown_points = points_q[POINT_W-1] ? POINT_MAX :
       (points_q == '0) ? '0 : {points_q[POINT_W-2:0], 1'b0} - POINT_W'(1);
@@ -192,9 +194,12 @@ module mrw_eye_ctrl
 
       PH_SETUP: begin
         if (setup_done) begin
-          if (points_q == '0 || pass_units_q == '0) begin
+          if (pass_units_q == '0 || (points_q == '0 && !recenter_q)) begin
             phase_d = PH_CENTRE;
             step_d  = ST_SUM;
+          end else if (recenter_q) begin
+            phase_d = PH_LEFT;
+            step_d  = ST_LOAD;
           end else begin
             phase_d = PH_COARSE;
             step_d  = ST_MASK;
@@ -321,12 +326,14 @@ module mrw_eye_ctrl
       min_run_q     <= '0;
       passes_q      <= '0;
       rescan_q      <= 1'b0;
+      recenter_q    <= 1'b0;
       range_start_q <= '0;
     end else if (restart) begin
       unit_en_q     <= seq_eye_clear ? '0 : seq_eye_unit_en;
       min_run_q     <= seq_eye_clear ? '0 : seq_eye_min_run;
       passes_q      <= seq_eye_clear ? '0 : seq_eye_passes;
       rescan_q      <= seq_eye_clear ? 1'b0 : seq_eye_rescan;
+      recenter_q    <= seq_eye_clear ? 1'b0 : seq_eye_recenter;
       range_start_q <= seq_eye_clear ? '0 : seq_eye_range_start;
     end
   end
@@ -474,7 +481,9 @@ module mrw_eye_ctrl
   // ---------------------------------------------------------------------
   always_comb begin
     ctrl_unit_op = EOP_NONE;
-    if (restart) begin
+    if (seq_eye_start && seq_eye_recenter && !seq_eye_clear) begin
+      ctrl_unit_op = EOP_RECENTER;
+    end else if (restart) begin
       ctrl_unit_op = EOP_RESTART;
     end else if (phase_q == PH_RESCAN) begin
       ctrl_unit_op = EOP_PASS;
@@ -550,6 +559,7 @@ module mrw_eye_ctrl
     points_q,
     passes_q,
     rescan_q,
+    recenter_q,
     range_start_q,
     setup_acc_q,
     min_len_q,

@@ -15,6 +15,8 @@ module mrw_eye_units
     input  logic     [          7:0] ctrl_unit_window,
     input  logic     [          2:0] ctrl_unit_threshold,
     input  logic     [NUM_UNITS-1:0] seq_eye_pass,
+    input  logic     [NUM_UNITS-1:0] seq_eye_unit_en,
+    input  delay_t   [NUM_UNITS-1:0] seq_eye_center,
     output logic     [NUM_UNITS-1:0] unit_ctrl_found,
     output logic                     unit_ctrl_hit,
     output logic                     unit_ctrl_mask_empty,
@@ -111,7 +113,7 @@ module mrw_eye_units
   logic restart;
   logic coarse_op;
 
-  assign restart   = ctrl_unit_op == EOP_RESTART;
+  assign restart   = ctrl_unit_op == EOP_RESTART || ctrl_unit_op == EOP_RECENTER;
   assign coarse_op = ctrl_unit_op == EOP_COARSE_RUN;
 
   always_comb begin
@@ -222,6 +224,18 @@ module mrw_eye_units
           edge_hit_d[u]  = 1'b0;
         end
 
+        // The given centre stands for both c_k1 and c_k2 of a run of one point
+        EOP_RECENTER: begin
+          unit_we[u]     = 1'b1;
+          run_len_d[u]   = '0;
+          run_start_d[u] = '0;
+          best_len_d[u]  = RUN_W'(seq_eye_unit_en[u]);
+          best_lo_d[u]   = seq_eye_unit_en[u] ? seq_eye_center[u] : '0;
+          best_hi_d[u]   = seq_eye_unit_en[u] ? seq_eye_center[u] : '0;
+          found_d[u]     = seq_eye_unit_en[u];
+          edge_hit_d[u]  = 1'b0;
+        end
+
         EOP_PASS: begin
           unit_we[u]     = 1'b1;
           run_len_d[u]   = '0;
@@ -327,7 +341,7 @@ module mrw_eye_units
       half_base = work_q[u].tap + (work_q[u].ui[0] ? TAPS : '0);
 
       unique case (ctrl_unit_op)
-        EOP_RESTART: begin
+        EOP_RESTART, EOP_RECENTER: begin
           work_we[u]   = 1'b1;
           center_we[u] = 1'b1;
           work_d[u]    = '0;

@@ -296,7 +296,8 @@ package mrw_pkg;
     EOP_RIGHT_EDGE  = 5'd15,  // right edge filter on the votes
     EOP_SUM         = 5'd16,  // centre: field sums of the edges
     EOP_CARRY       = 5'd17,
-    EOP_HALVE       = 5'd18
+    EOP_HALVE       = 5'd18,
+    EOP_RECENTER    = 5'd19   // re-centre start: units of unit_en found at their given centre
   } eye_op_e;
 
   // ---------------------------------------------------------------------

@@ -15,6 +15,7 @@ module mrw_eye_search_chk
     input logic    [          7:0] seq_eye_points,
     input logic    [          2:0] seq_eye_passes,
     input logic                    seq_eye_rescan,
+    input logic                    seq_eye_recenter,
     input logic                    eye_seq_probe_valid,
     input logic                    eye_seq_probe_uniform,
     input logic    [NUM_UNITS-1:0] eye_seq_probe_mask,
@@ -66,6 +67,7 @@ module mrw_eye_search_chk
   logic [          2:0] passes_q;
   logic                 no_points_q;
   logic                 rescan_q;
+  logic                 recenter_q;
   logic [          8:0] pass_step_q;
   logic [NUM_UNITS-1:0] found_before_q;  // found in earlier passes
 
@@ -75,6 +77,7 @@ module mrw_eye_search_chk
       passes_q       <= '0;
       no_points_q    <= 1'b0;
       rescan_q       <= 1'b0;
+      recenter_q     <= 1'b0;
       pass_step_q    <= '0;
       found_before_q <= '0;
     end else if (restart) begin
@@ -82,6 +85,7 @@ module mrw_eye_search_chk
       passes_q       <= seq_eye_clear ? '0 : seq_eye_passes;
       no_points_q    <= seq_eye_clear ? 1'b0 : seq_eye_points == '0;
       rescan_q       <= seq_eye_clear ? 1'b0 : seq_eye_rescan;
+      recenter_q     <= seq_eye_clear ? 1'b0 : seq_eye_recenter;
       pass_step_q    <= seq_eye_clear ? '0 : seq_eye_coarse_step;
       found_before_q <= '0;
     end else if (ctrl_unit_op == EOP_PASS) begin
@@ -179,14 +183,23 @@ module mrw_eye_search_chk
   a_rescan_allowed :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
       ctrl_unit_op == EOP_PASS |->
-      rescan_q && pass_step_q >= 9'd2 && (unit_en_q & ~eye_seq_found) != '0);
+      rescan_q && !recenter_q && pass_step_q >= 9'd2 && (unit_en_q & ~eye_seq_found) != '0);
 
   // A search with rescans and some coarse point ends only when every unit is
   // found or S is below 2
   a_rescan_complete :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
-      eye_seq_done && rescan_q && !no_points_q && pass_step_q >= 9'd2 |->
+      eye_seq_done && rescan_q && !recenter_q && !no_points_q && pass_step_q >= 9'd2 |->
       eye_seq_found == unit_en_q);
+
+  // A re-centre search has no coarse probe and finds every enabled unit
+  a_recenter_no_coarse :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      eye_seq_probe_valid && recenter_q |-> !eye_seq_probe_uniform);
+
+  a_recenter_found :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      eye_seq_done && recenter_q |-> eye_seq_found == unit_en_q);
 
   // ---------------------------------------------------------------------
   // DONE AND RESULTS
@@ -286,6 +299,7 @@ bind mrw_eye_search mrw_eye_search_chk #(
     .seq_eye_points       (seq_eye_points),
     .seq_eye_passes       (seq_eye_passes),
     .seq_eye_rescan       (seq_eye_rescan),
+    .seq_eye_recenter     (seq_eye_recenter),
     .eye_seq_probe_valid  (eye_seq_probe_valid),
     .eye_seq_probe_uniform(eye_seq_probe_uniform),
     .eye_seq_probe_mask   (eye_seq_probe_mask),
