@@ -844,7 +844,7 @@
         skip = $urandom_range(7);
         void'($value$plusargs("SKIP=%d", skip));
         $display("step %0d disabled", skip);
-        test_train_steps(8'hFF & ~(1 << skip), 1);
+        test_train_steps(steps & ~(1 << skip), 1);
       end
       "train_straddle": test_train_corner(0);
       "train_narrow": test_train_corner(1);
