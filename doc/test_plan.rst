@@ -62,6 +62,88 @@ phyupd_window         A phyupd window and a withheld acknowledge; an expected
                       failure until oscillator tracking raises requests.
 ===================== ============================================================
 
+Owed responses, poisoned words and the scrubber
+-----------------------------------------------
+
+These tests run on the full top level. Their expected values come from the
+reference model (the training jobs after a stop) or directly from the rules
+of *Morwong-PHY interface specification* (Owed responses, Stores, Scrubbing,
+Ordering).
+
+===================== ============================================================
+Test                  What it shows
+===================== ============================================================
+owed_stale            A step limit stops a training job while the device model
+                      holds the probe responses, which arrive after the stop:
+                      time-out with its channel and set point, defaults, recovery
+                      MRWs, no command of the channel offered while it has stale
+                      responses, no beat reaching an engine. Every held probe
+                      passes and the next job starts below every window, so the
+                      next job, compared with the model, fails if an engine
+                      takes a stale beat.
+owed_give_up          As ``owed_stale``, with the responses held past the give-up:
+                      the late beats are dropped with ``RSP_ERR``.
+rsp_unowed            One- and two-beat responses of a channel owed nothing, with
+                      the block idle and while the other channel trains:
+                      ``RSP_ERR``, no trim change, the training as the model says.
+fifo_wr_abort         An upset between the two beats of a FIFO_WR of the write DQ
+                      step, with the port held closed: the first command after
+                      the stop is beat 1 with ``cmd_req_last``, its data kept
+                      from its offer or zero.
+poison_delta          A double-bit upset of an active gate word one cycle before
+                      (``+LEAD=0``: in the cycle of) a granted gate delta on its
+                      lane: no trim-bus change before the default load, defaults
+                      within 64 cycles of the upset, cause 3 with its location.
+sbe_three             Single-bit flips in three active words in one cycle:
+                      ``SBE_COUNT`` active field 3, words corrected in place.
+scrub_sbe             A single-bit error in any shadow word found by the scrub,
+                      written back corrected in the cycle after the read, counted
+                      once.
+scrub_race            APB writes to a word with a single-bit error landing from
+                      8 cycles before to 6 cycles after its scrub read: the
+                      written value is kept every time, and the trial log shows
+                      writes before the read and after the write-back.
+scrub_double          A double-bit error in a shadow word of a set point that is
+                      not active: safe state with the active set point's defaults
+                      within 64 cycles of the scrub read, cause 2, both valid bits
+                      cleared, the word repaired.
+===================== ============================================================
+
+Drift tracking
+--------------
+
+The write steps are checked against the reference model's conversion of the
+count the device model returned, and every step that lands in an open window
+moves the expected words by the rules of Deltas. ``drift_sbe_window``,
+``drift_withhold`` and ``drift_cut_window`` start from a training with the
+oscillator step checked against the model, so they are expected failures
+while that step's closing pass is.
+
+===================== ============================================================
+Test                  What it shows
+===================== ============================================================
+drift_sbe_window      Single-bit errors renewed after every edge in the write DQ
+                      and offset words of every lane while oscillator tracking
+                      applies its steps: every step as the model says, words and
+                      offsets as expected, no fault.
+drift_withhold        A controller that withholds ``dfi_phyupd_ack``: each request
+                      high exactly ``TPHYUPD_RESP`` cycles, one per channel and
+                      interval, ``PHYUPD_TIMEOUTS`` and the interrupt, no trim
+                      change; tracking resumes once the controller grants.
+drift_switch_pending  A gate step pending when the set point changes is not applied
+                      to the new one (DR-05).
+drift_cut_window      The controller ends a phyupd window after the first lane
+                      operation, then switches to an untrained set point: one
+                      lane moved, the rest dropped, the new set point as the
+                      model says and the old one's shadow words and offsets as
+                      expected (DR-10).
+drift_clear           Tracking after a fault cleared without retraining requests
+                      no window and moves nothing (DR-09).
+drift_boot_flag       Tracking enabled before the first init and through a switch,
+                      with a controller that grants only outside handshakes: no
+                      request rises during a handshake and no time-out (DR-05).
+===================== ============================================================
+
 Eye search unit
 ---------------
 
@@ -124,11 +206,10 @@ as a hit when every trained delay is within 2 taps, and the target is 95%.
 Misses are listed by channel seed in ``centering.txt``. It is kept out of
 ``make test`` because the runs do not fit in that target's time.
 
-The tests with a 2D step, a per-bit search that needs a rescan, or the
-oscillator step's closing pass are listed as expected failures until the
-design does what the specification asks there. Partial trainings without
-those steps run as ordinary tests (``+STEPS=2f``), so the switch, restore
-and straddle cases are exercised meanwhile.
+The tests that enable the oscillator step are listed as expected failures
+until the design runs the closing pass. The same cases also run with every
+other step (``+STEPS=7f``) as ordinary tests, so the switch, restore,
+straddle and parameter cases are exercised meanwhile.
 
 Device and channel model
 ------------------------
