@@ -31,10 +31,29 @@ def read_c_files(path):
     return files
 
 
+def parse_log(log_path):
+    channels = []
+    passed = False
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            match = LINE_RE.match(line)
+            if match:
+                channels.append((int(match.group(1)), float(match.group(3)), match.group(4) or ""))
+            if line.strip() == "TEST PASSED":
+                passed = True
+    return channels, passed
+
+
 def run_one(index, args, c_files):
     seed = args.first_seed + index
     channel_seed = args.first_channel_seed + args.channels_per_run * index
     log_path = os.path.join(args.out, f"train_centring_{seed}.log")
+    # A finished, passing run of an earlier call is taken as it is
+    if args.reuse and os.path.isfile(log_path):
+        channels, passed = parse_log(log_path)
+        if passed and len(channels) == args.channels_per_run:
+            return seed, log_path, channels, ""
     command = ["make", "--no-print-directory", "-f", "tools/flow.mk", "sim-run",
                f"RTL_F={args.rtl_f}", f"TB_DIR={args.tb_dir}", f"C_FILES={' '.join(c_files)}",
                "TB=mrw_tb", "NAME=train_centring", f"SEED={seed}", "RANDINIT=", "PARAMS=",
@@ -49,16 +68,7 @@ def run_one(index, args, c_files):
             rc = result.returncode
         except subprocess.TimeoutExpired:
             rc = None
-    channels = []
-    passed = False
-    with open(log_path, encoding="utf-8", errors="replace") as handle:
-        for line in handle:
-            line = line.rstrip("\n")
-            match = LINE_RE.match(line)
-            if match:
-                channels.append((int(match.group(1)), float(match.group(3)), match.group(4) or ""))
-            if line.strip() == "TEST PASSED":
-                passed = True
+    channels, passed = parse_log(log_path)
     if rc is None:
         problem = "wall-clock limit reached"
     elif rc != 0:
@@ -86,6 +96,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--plusargs", default="", help="extra plusargs of every run")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep the passing runs already logged in --out")
     args = parser.parse_args()
 
     try:
