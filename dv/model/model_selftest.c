@@ -1143,19 +1143,22 @@ static void test_job_osc(void)
 
 static void test_restore(void)
 {
-    int ca[4] = {0x0031, 0x0032, 0, 0};
-    int wr[4] = {0x0041, 0x0042, 0, 0};
+    static int words[512];
     int ev[8];
     int data[8];
 
     /*
-     * Restore: CA_VREF then WR_VREF MRW per channel, {opcode[7], code}; the handshake
-     * completes SETTLE (8) cycles after the last one. Recovery: CBT_EXIT, WL_EXIT and the
-     * defaults' Vref MRWs (0x28) per channel.
+     * Restore without OSC: CA_VREF then WR_VREF MRW per channel, {opcode[7], code}; the
+     * handshake completes SETTLE (8) cycles after the last one. Recovery: CBT_EXIT, WL_EXIT
+     * and the defaults' Vref MRWs (0x28) per channel.
      */
     mrw_model_build(2, 2, 64, 4);
-    setup_job_regs(0x000803FF, 0x0408, 0x20);
-    mrw_model_restore_begin_regs(0, ca, wr);
+    setup_job_regs(0x0008037F, 0x0408, 0x20);
+    words[22] = 0x0031;
+    words[23] = 0x0041;
+    words[128 + 22] = 0x0032;
+    words[128 + 23] = 0x0042;
+    mrw_model_restore_begin_regs(0, words);
     event_count = 0;
     while ((events[event_count].type = mrw_model_job_next(events[event_count].ev,
                                                           events[event_count].data)) != EV_END &&
@@ -1169,6 +1172,46 @@ static void test_restore(void)
     expect_int("restore settle", events[4].ev[6], 8);
     expect_int("restore no sp valid", mrw_model_job_sp_valid(), 0);
 
+    /*
+     * Restore with OSC, one channel and lane: after the MRWs and SETTLE, the closing pass
+     * around the loaded gate word 0x0404 (260): left scan from 197 = 0x0305, with the gate
+     * window 230..290 centred at 260 again. Count 1000 against the loaded baseline 0x83DE
+     * (990): desired floor((268435 - 271146 + 128) / 256) = -11, so WR_DQ 0x0030 (48) moves
+     * to 37 = 0x0025, and OSC_BASE becomes 0x83E8.
+     */
+    mrw_model_build(1, 1, 64, 2);
+    device_reset(1, 64);
+    device.lo[2][0] = 230;
+    device.hi[2][0] = 290;
+    device.mrr[0] = 0xE8;
+    device.mrr[1] = 0x03;
+    setup_job_regs(0x000803FF, 0x0208, 0x20);
+    memset(words, 0, sizeof(words));
+    words[17] = 0x0404;
+    words[8] = 0x0030;
+    words[24] = 0x83DE;
+    mrw_model_restore_begin_regs(0, words);
+    event_count = 0;
+    for (;;) {
+        event_t *e = &events[event_count];
+        e->type = mrw_model_job_next(e->ev, e->data);
+        if (e->type == EV_TRIM)
+            device_trim(e->ev[2], e->ev[3], e->ev[4]);
+        if (e->type == EV_RESULT)
+            mrw_model_job_result(e->ev[2] == 1 ? device.mrr[device.mrr_next++ & 7]
+                                               : device_pass(8, 0));
+        event_count++;
+        if (e->type == EV_END || event_count > 5000)
+            break;
+    }
+    expect_event("restore osc first probe", 2, EV_TRIM, 0, 17, 0x0305);
+    expect_int("restore osc settle", events[2].ev[6], 8);
+    expect_int("restore osc gate", mrw_model_job_word(0, 17), 0x0404);
+    expect_int("restore osc wr", mrw_model_job_word(0, 8), 0x0025);
+    expect_int("restore osc base", mrw_model_job_word(0, 24), 0x83E8);
+
+    mrw_model_build(2, 2, 64, 4);
+    setup_job_regs(0x000803FF, 0x0408, 0x20);
     mrw_model_recovery_begin_regs(0);
     expect_int("recovery 0", mrw_model_job_next(ev, data), EV_CMD);
     expect_int("recovery cbt exit", ev[3], 0x0D);

@@ -105,7 +105,7 @@ enum {
 
 void mrw_model_job_begin(int fsp, const int *cfg, const int *mrt, const int *dflt);
 void mrw_model_job_begin_regs(int fsp);
-void mrw_model_restore_begin_regs(int fsp, const int *ca_vref, const int *wr_vref);
+void mrw_model_restore_begin_regs(int fsp, const int *words);
 void mrw_model_recovery_begin_regs(int fsp);
 int mrw_model_job_next(int *ev, int *data);
 void mrw_model_job_result(int value);

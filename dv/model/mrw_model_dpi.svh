@@ -58,8 +58,8 @@ import "DPI-C" function int mrw_model_rdqcal_expected(input int lo, input int hi
 import "DPI-C" function void mrw_model_job_begin(input int fsp, input int cfg[12],
                                                  input int mrt[32], input int dflt[11]);
 import "DPI-C" function void mrw_model_job_begin_regs(input int fsp);
-import "DPI-C" function void mrw_model_restore_begin_regs(input int fsp, input int ca_vref[4],
-                                                          input int wr_vref[4]);
+// Restore: words[128 * ch + slot] are the bulk-loaded words of the set point
+import "DPI-C" function void mrw_model_restore_begin_regs(input int fsp, input int words[512]);
 import "DPI-C" function void mrw_model_recovery_begin_regs(input int fsp);
 import "DPI-C" function int mrw_model_job_next(output int ev[8], output int data[8]);
 import "DPI-C" function void mrw_model_job_result(input int value);

@@ -445,7 +445,7 @@ static void closing_pass(int ch)
     step_end(ch, STEP_CLOSING, 0);
 }
 
-/* Vref MRWs of every channel from its words, then SETTLE before the handshake completes */
+/* Vref MRWs of every channel from its words and SETTLE, then the closing pass with OSC */
 static void restore_body(void)
 {
     int ch;
@@ -454,6 +454,9 @@ static void restore_body(void)
         mrw(ch, 0, MRT_WR_VREF, (job.mrt[MRT_WR_VREF] & 0x80) | (job.word[ch][SLOT_WR_VREF] & 0x7F));
     }
     job.pending_gap = job.settle;
+    if (job.step_en & 0x80)
+        for (ch = 0; ch < mrw_build.num_ch; ch++)
+            closing_pass(ch);
 }
 
 /* Training-mode exits and the defaults' Vref MRWs of every channel */
@@ -564,15 +567,15 @@ void mrw_model_job_begin(int fsp, const int *cfg, const int *mrt, const int *dfl
     job.started = 1;
 }
 
-void mrw_model_restore_begin_regs(int fsp, const int *ca_vref, const int *wr_vref)
+void mrw_model_restore_begin_regs(int fsp, const int *words)
 {
     int ch;
+    int slot;
     mrw_model_job_begin_regs(fsp);
     job.routine = ROUTINE_RESTORE;
-    for (ch = 0; ch < mrw_build.num_ch; ch++) {
-        job.word[ch][SLOT_CA_VREF] = ca_vref[ch] & 0xFFFF;
-        job.word[ch][SLOT_WR_VREF] = wr_vref[ch] & 0xFFFF;
-    }
+    for (ch = 0; ch < mrw_build.num_ch; ch++)
+        for (slot = 0; slot < MAX_SLOTS; slot++)
+            job.word[ch][slot] = words[MAX_SLOTS * ch + slot] & 0xFFFF;
 }
 
 void mrw_model_recovery_begin_regs(int fsp)
