@@ -28,7 +28,7 @@ other units.
 Sequencer
 ---------
 
-The sequencer is split in three modules:
+The sequencer is split in four modules:
 
 * ``mrw_train_seq`` fetches and decodes instructions, runs the step timer,
   the trim reads, the MR table requests, the write-back walks and the
@@ -37,7 +37,9 @@ The sequencer is split in three modules:
   and the trim-write register, and runs every probe (trim writes, settle,
   passes, results);
 * ``mrw_seq_units`` holds the word read at the step start for every unit,
-  the Vref word of every group, a scratch word and the oscillator count.
+  the Vref word of every group, a scratch word and the oscillator count;
+* ``mrw_seq_osc_fix`` checks and converts the count of the closing pass and
+  moves the write DQ words by the result.
 
 The sequencer fetches one instruction a cycle from a constant ROM in
 ``mrw_ucode_pkg``, indexed by the program counter. Instructions that need
@@ -64,7 +66,7 @@ pat       2     pattern byte kept from an MRW (LO, HI, INV), or the count byte o
 vref      1     MRW opcode is ``{entry.opcode[7], scratch[6:0]}``
 left_edge 1     OP_EYE_WB writes the left edge instead of the centre
 wait_for  1     OP_WAIT counts ``SETTLE`` or ``OSC_RUNTIME``
-target    7     branch address
+target    8     branch address
 ========= ===== =====================================================================
 
 The slot of unit ``u`` is ``offset`` in lane 0 for one unit, ``32 * u +
@@ -98,12 +100,16 @@ OP_VREF_WB       21   write each group's chosen code, or its default code and th
 OP_CMD           22   issue a command without MR table entry (OSC_START)
 OP_MRR           23   read the MR table entry, issue an MRR, keep bits 7:0 of the response
 OP_OSC_WORD      24   ``{1, count}`` into the scratch word
+OP_CH_FIRST      25   back to channel 0
+OP_FIX_START     26   check and convert the count against the scratch word (OSC_BASE)
+OP_FIX_WB        27   write every unit's word moved by the correction, when one is due
+OP_EYE_RECENTER  28   start the eye search with fine scans around the unit defaults
 ================ ==== ====================================================================
 
 Routines
 ~~~~~~~~
 
-The ROM has 128 entries, and an address without an entry holds OP_JOB_END.
+The ROM has 256 entries, and an address without an entry holds OP_JOB_END.
 A training job starts at ``L_TRAIN`` with channel 0, runs the step routines
 in step order and loops over the channels at ``L_CH_NEXT``. Every step
 routine starts with OP_STEP_BEGIN, which skips the routine when its
@@ -132,10 +138,15 @@ Address   Label             Routine
                             code to slot 23, MRW WR_VREF, SETTLE wait, final search, centres
 96-103    ``L_OSC``         OSC: OSC_START, OSC_RUNTIME wait, MRR OSC_LSB, MRR OSC_MSB,
                             ``{1, count}`` to slot 24
-104-105   ``L_CH_NEXT``     next channel, or job end
-106-112   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, then a
+104       ``L_CH_NEXT``     next channel, or on to the closing pass
+105-126   ``L_CLOSE``       closing pass when OSC is on, per channel: read slot 17 of every lane,
+                            re-centre search with GATE_PROBE probes, centres to slot 17, read
+                            slot 24 and the WR_DQ words, OSC_START, OSC_RUNTIME wait, the two
+                            MRRs, correction, moved WR_DQ words, ``{1, count}`` to slot 24;
+                            then job end
+128-134   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, then a
                             SETTLE wait and job end
-113-119   ``L_DRIFT``       read slot 24 and slot 19 of every lane, OSC_START, OSC_RUNTIME wait,
+136-142   ``L_DRIFT``       read slot 24 and slot 19 of every lane, OSC_START, OSC_RUNTIME wait,
                             MRR OSC_LSB, MRR OSC_MSB, done pulse
 ========= ================= ===================================================================
 
@@ -151,13 +162,18 @@ Started by     R0                 S              N               Rescan   Units
 GATE step      ``GATE_START``     ``T``          ``GATE_POINTS`` off      lanes
 other steps    0                  ``COARSE_STEP`` ``SCAN_POINTS`` on      step's units
 grid point     0                  S or S'        N or N'         off      ``vref_seq_unit_en``
+re-centre      gate words         ``T``          unused          off      lanes
 ============== ================== ============== =============== ======== =========================
+
+A re-centre start raises ``seq_eye_recenter`` and gives each lane's gate
+word, read at the start of the closing pass of the channel, on
+``seq_eye_center``. The eye search then skips the coarse scan.
 
 A grid point uses ``S' = max(1, S >> 1)`` and ``N' = min(2N - 1, 255)`` when
 ``vref_seq_halve`` is high. F is ``MIN_RUN`` and P is ``PASSES`` everywhere.
 The pattern unit's mode follows the step: PM_CBT for CA, PM_WL for WL,
-PM_CAL_LANE for GATE, PM_CAL_DQ for the read steps and PM_FIFO for the write
-steps. ``seq_pat_pattern`` is ``SCAN_CFG.PATTERN``.
+PM_CAL_LANE for GATE and the re-centre, PM_CAL_DQ for the read steps and
+PM_FIFO for the write steps. ``seq_pat_pattern`` is ``SCAN_CFG.PATTERN``.
 
 Instruction timing
 ~~~~~~~~~~~~~~~~~~
@@ -230,6 +246,20 @@ OP_VREF_WB writes ``vref_seq_found ? vref_seq_code : default code`` per
 group (zero-extended) and sets the step error bit for a group not found.
 WR_2D keeps that word in the scratch word for the MRW that follows.
 
+Closing pass
+~~~~~~~~~~~~
+
+The closing pass runs inside the OSC step of each channel, so the step timer
+and bit 7 of the step error cover it. ``mrw_seq_osc_fix`` starts two
+restoring dividers (``mrw_osc_div``) on ``K * 256 / n`` and ``K * 256 / b``
+and checks the count against the baseline word in the same cycle. The two
+quotients finish together after 32 cycles. The rounded difference
+``desired`` is then split into whole UI and taps by eight restoring steps
+against ``T << k``, one a cycle, so no divide operator is needed. A move of
+256 UI or more saturates every word. During OP_FIX_WB each WR_DQ word is
+moved in split form with one carry or borrow at ``T`` and written in the
+same walk as any other write-back.
+
 Drift measurement
 ~~~~~~~~~~~~~~~~~
 
@@ -253,7 +283,8 @@ in cycle ``b+STEP_LIMIT+1`` the job ends:
 
 * ``eng_dfi_job_done`` pulses in the next cycle with JOB_TIMEOUT and
   ``eng_dfi_timeout_ch`` set to the channel;
-* the eye search, the Vref search and the pattern unit get a clear pulse;
+* the eye search, the Vref search, the pattern unit and the correction
+  get a clear pulse;
 * pending trim and MR table requests are dropped and no new one is made;
 * a command already offered stays offered until it is taken. A FIFO_WR whose
   beat 0 is taken in that cycle gets its beat 1 with zero data. A start that
@@ -297,16 +328,8 @@ Training time
 ~~~~~~~~~~~~~
 
 A coarse probe costs one write, ``SETTLE`` cycles, P commands, the response
-delay and about seven cycles of search overhead. A fine probe of the bit
-steps adds one write per unit. The target is 600,000 DFI cycles for the
-training of one set point in the default build. ``make test`` with the
-``train_time`` line of the training list measures it against the device
-model.
-
-Not built
----------
-
-* The closing pass after the last channel (fine gate re-centre and the
-  oscillator correction). The OSC step writes the baseline only. The eye
-  search has no start that skips the coarse scan with a per-unit centre, and
-  the sequencer has no divider for the correction.
+delay and the few cycles the eye search takes to offer the next probe. A
+fine probe of the bit steps adds one write per unit. The target is 600,000
+DFI cycles for the training of one set point in the default build.
+``make test`` with the ``train_time`` line of the training list measures it
+against the device model.

@@ -57,6 +57,8 @@ module mrw_train_engine
   logic       [             7:0]      seq_eye_points;
   logic       [             2:0]      seq_eye_passes;
   logic                               seq_eye_rescan;
+  logic                               seq_eye_recenter;
+  delay_t     [   NUM_UNITS-1:0]      seq_eye_center;
   logic                               eye_seq_probe_valid;
   logic                               eye_seq_probe_uniform;
   logic       [   NUM_UNITS-1:0]      eye_seq_probe_mask;
@@ -157,6 +159,8 @@ module mrw_train_engine
       .seq_eye_points       (seq_eye_points),
       .seq_eye_passes       (seq_eye_passes),
       .seq_eye_rescan       (seq_eye_rescan),
+      .seq_eye_recenter     (seq_eye_recenter),
+      .seq_eye_center       (seq_eye_center),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),
       .eye_seq_probe_mask   (eye_seq_probe_mask),
@@ -220,6 +224,8 @@ module mrw_train_engine
       .seq_eye_points       (seq_eye_points),
       .seq_eye_passes       (seq_eye_passes),
       .seq_eye_rescan       (seq_eye_rescan),
+      .seq_eye_recenter     (seq_eye_recenter),
+      .seq_eye_center       (seq_eye_center),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),
       .eye_seq_probe_mask   (eye_seq_probe_mask),

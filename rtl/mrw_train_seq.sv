@@ -53,6 +53,8 @@ module mrw_train_seq
     output logic   [          7:0] seq_eye_points,
     output logic   [          2:0] seq_eye_passes,
     output logic                   seq_eye_rescan,
+    output logic                   seq_eye_recenter,
+    output delay_t [NUM_UNITS-1:0] seq_eye_center,
     input  logic                   eye_seq_probe_valid,
     input  logic                   eye_seq_probe_uniform,
     input  logic   [NUM_UNITS-1:0] eye_seq_probe_mask,
@@ -122,14 +124,16 @@ module mrw_train_seq
     SEQ_RSP    = 4'd5,
     SEQ_WAIT   = 4'd6,
     SEQ_PROBE  = 4'd7,
-    SEQ_WALK   = 4'd8
+    SEQ_WALK   = 4'd8,
+    SEQ_FIX    = 4'd9
   } seq_state_e;
 
   // Search settings handed to the eye search with its start
   typedef enum logic [1:0] {
     EYE_SCAN = 2'd0,  // R0 = 0, S = COARSE_STEP, N = SCAN_POINTS, rescans
     EYE_GATE = 2'd1,  // R0 = GATE_START, S = T, N = GATE_POINTS
-    EYE_GRID = 2'd2   // a 2D grid point, S' and N' when halved, no rescans
+    EYE_GRID = 2'd2,  // a 2D grid point, S' and N' when halved, no rescans
+    EYE_RECENTER = 2'd3  // fine scans around the unit defaults, S = T
   } eye_setting_e;
 
   // Every control register, cleared by reset and by the abort
@@ -216,6 +220,12 @@ module mrw_train_seq
   trim_data_t                    scratch;
   logic       [            14:0] osc_count;
   logic       [            15:0] units_signature;
+  logic                          fix_start;
+  logic                          fix_done;
+  logic                          fix_apply;
+  delay_t                        fix_word;
+  logic       [            15:0] fix_signature;
+  logic       [      SLOT_W-1:0] walk_slot;
 
   assign inst = UCODE_ROM[ctrl_q.pc];
   assign step_over = ctrl_q.step_active &&
@@ -267,7 +277,7 @@ module mrw_train_seq
     walk_data = unit_dflt[walk_unit];
     walk_miss = 1'b0;
     for (int lane = 0; lane < LANES_PER_CH; lane++) begin
-      if (inst.op != OP_EYE_WB && walk_unit == UNIT_IDX_W'(lane)) begin
+      if ((inst.op inside {OP_VREF_TWR, OP_VREF_WB}) && walk_unit == UNIT_IDX_W'(lane)) begin
         if (inst.op == OP_VREF_TWR || vref_seq_found[lane]) begin
           walk_data = TRIM_DATA_W'(vref_seq_code[lane]);
         end else begin
@@ -275,6 +285,9 @@ module mrw_train_seq
           walk_miss = 1'b1;
         end
       end
+    end
+    if (inst.op == OP_FIX_WB) begin
+      walk_data = fix_word;
     end
     if (inst.op == OP_EYE_WB) begin
       if (eye_seq_found[walk_unit]) begin
@@ -284,6 +297,13 @@ module mrw_train_seq
       end
     end
   end
+
+  // Lane Vref words for the Vref walks, the instruction's units otherwise
+  assign walk_slot = unit_slot(
+      (inst.op inside {OP_VREF_TWR, OP_VREF_WB}) ? UNITS_LANES : inst.unit_set,
+      5'(walk_unit),
+      inst.offset
+  );
 
   // SEQUENCER
   always_comb begin
@@ -310,6 +330,7 @@ module mrw_train_seq
     issue_cmd_valid = 1'b0;
     issue_cmd = '0;
     issue_probe_start = 1'b0;
+    fix_start = 1'b0;
     scratch_load = 1'b0;
     scratch_data = '0;
     count_lo = 1'b0;
@@ -463,6 +484,30 @@ module mrw_train_seq
             ctrl_d.walk_left = inst_unit_mask;
             ctrl_d.state = SEQ_WALK;
           end
+          OP_FIX_WB: begin
+            if (fix_apply) begin
+              ctrl_d.walk_left = inst_unit_mask;
+              ctrl_d.state = SEQ_WALK;
+            end else begin
+              ctrl_d.pc = ctrl_q.pc + 1'b1;
+            end
+          end
+          OP_FIX_START: begin
+            fix_start = 1'b1;
+            ctrl_d.state = SEQ_FIX;
+          end
+          OP_CH_FIRST: begin
+            ctrl_d.ch = '0;
+            ctrl_d.pc = ctrl_q.pc + 1'b1;
+          end
+          OP_EYE_RECENTER: begin
+            ctrl_d.eye_start = 1'b1;
+            ctrl_d.eye_done = 1'b0;
+            ctrl_d.eye_setting = EYE_RECENTER;
+            ctrl_d.eye_halve = 1'b0;
+            ctrl_d.eye_unit_en = inst_unit_mask;
+            ctrl_d.pc = ctrl_q.pc + 1'b1;
+          end
           OP_WAIT: begin
             ctrl_d.wait_count = (inst.wait_for == WAIT_OSC) ? regs_eng_cfg.osc_runtime
                                                             : 16'(regs_eng_cfg.settle);
@@ -604,6 +649,13 @@ module mrw_train_seq
         end
       end
 
+      SEQ_FIX: begin
+        if (fix_done) begin
+          ctrl_d.pc = ctrl_q.pc + 1'b1;
+          ctrl_d.state = SEQ_DECODE;
+        end
+      end
+
       SEQ_PROBE: begin
         if (issue_probe_done) begin
           ctrl_d.pc = ctrl_q.pc + 1'b1;
@@ -617,14 +669,10 @@ module mrw_train_seq
             valid: 1'b1,
             mode: TWR_WORD,
             ch: ctrl_q.ch,
-            slot:
-            unit_slot
-            (
-              (inst.op == OP_EYE_WB) ? inst.unit_set : UNITS_LANES, 5'(walk_unit), inst.offset
-            ),
+            slot: walk_slot,
             data: walk_data
         };
-        if (walk_miss && (inst.op != OP_VREF_TWR)) begin
+        if (walk_miss) begin
           ctrl_d.step_err[ctrl_q.step] = 1'b1;
         end
         if (inst.op == OP_VREF_WB) begin
@@ -665,6 +713,7 @@ module mrw_train_seq
       issue_twr = '0;
       issue_cmd_valid = 1'b0;
       issue_probe_start = 1'b0;
+      fix_start = 1'b0;
     end
   end
 
@@ -780,6 +829,26 @@ module mrw_train_seq
       .units_seq_signature   (units_signature)
   );
 
+  // OSCILLATOR CORRECTION OF THE CLOSING PASS
+  mrw_seq_osc_fix #(
+      .TAPS_PER_UI(TAPS_PER_UI)
+  ) u_osc_fix (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .safe_eng_abort   (safe_eng_abort),
+      .seq_fix_clear    (step_over),
+      .seq_fix_start    (fix_start),
+      .seq_fix_k        (regs_eng_cfg.osc_k),
+      .seq_fix_count    (osc_count),
+      .seq_fix_base     (scratch),
+      .seq_fix_window   (regs_eng_cfg.osc_window),
+      .fix_seq_done     (fix_done),
+      .fix_seq_apply    (fix_apply),
+      .seq_fix_word     (unit_dflt[walk_unit]),
+      .fix_seq_word     (fix_word),
+      .fix_seq_signature(fix_signature)
+  );
+
   // OUTPUTS, idle from the first abort cycle
   assign eng_drv_trim_rd = safe_eng_abort ? '0 : ctrl_q.trim_rd;
   assign eng_regs_mrt_rd_valid = ctrl_q.mrt_rd_valid && !safe_eng_abort;
@@ -796,12 +865,20 @@ module mrw_train_seq
   assign seq_eye_min_run = regs_eng_cfg.min_run;
   assign seq_eye_passes = regs_eng_cfg.passes;
   assign seq_eye_rescan = (ctrl_q.eye_setting == EYE_SCAN);
+  assign seq_eye_recenter = (ctrl_q.eye_setting == EYE_RECENTER);
+
+  always_comb begin
+    seq_eye_center = '0;
+    for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+      seq_eye_center[lane] = unit_dflt[lane];
+    end
+  end
 
   always_comb begin
     seq_eye_range_start = '0;
     seq_eye_coarse_step = 9'(regs_eng_cfg.coarse_step);
     seq_eye_points = regs_eng_cfg.scan_points;
-    if (ctrl_q.eye_setting == EYE_GATE) begin
+    if (ctrl_q.eye_setting inside {EYE_GATE, EYE_RECENTER}) begin
       seq_eye_range_start = regs_eng_cfg.gate_start;
       seq_eye_coarse_step = 9'(TAPS_PER_UI);
       seq_eye_points = regs_eng_cfg.gate_points;
@@ -834,8 +911,9 @@ module mrw_train_seq
   assign seq_pat_inv = pat_inv_q;
   assign seq_pat_pattern = regs_eng_cfg.pattern;
 
+  // The closing pass re-centres the gate inside the OSC step
   always_comb begin
-    unique case (ctrl_q.step)
+    unique case ((ctrl_q.eye_setting == EYE_RECENTER) ? STEP_GATE : ctrl_q.step)
       STEP_CA:                seq_pat_mode = PM_CBT;
       STEP_WL:                seq_pat_mode = PM_WL;
       STEP_GATE:              seq_pat_mode = PM_CAL_LANE;
@@ -868,6 +946,6 @@ module mrw_train_seq
     end
   end
 
-  assign seq_eng_signature = core_signature ^ issue_signature ^ units_signature;
+  assign seq_eng_signature = core_signature ^ issue_signature ^ units_signature ^ fix_signature;
 
 endmodule

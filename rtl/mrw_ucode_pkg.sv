@@ -6,37 +6,41 @@ package mrw_ucode_pkg;
   // ---------------------------------------------------------------------
   // INSTRUCTION FORMAT
   // ---------------------------------------------------------------------
-  localparam int unsigned UC_ADDR_W = 7;
+  localparam int unsigned UC_ADDR_W = 8;
   localparam int unsigned UC_DEPTH = 2 ** UC_ADDR_W;
 
   typedef logic [UC_ADDR_W-1:0] uc_addr_t;
 
   typedef enum logic [4:0] {
-    OP_JOB_END    = 5'd0,   // job done pulse, or the drift measurement's done pulse
-    OP_STEP_BEGIN = 5'd1,   // start step timer, or branch to target if the step is off
-    OP_STEP_END   = 5'd2,
-    OP_CH_LOOP    = 5'd3,   // next channel and branch to target, or fall through
-    OP_JMP        = 5'd4,
-    OP_TRD_UNITS  = 5'd5,   // read the word of every unit as its default
-    OP_TRD_WORD   = 5'd6,   // read one channel word into the scratch word
-    OP_MRW        = 5'd7,   // MR table read, then MRW of the entry
-    OP_PAT_LOAD   = 5'd8,
-    OP_EYE_START  = 5'd9,   // search over the units, step settings
-    OP_EYE_WAIT   = 5'd10,  // wait for a probe, or branch to target when done
-    OP_PROBE      = 5'd11,  // trim writes, settle, P passes, P results
-    OP_EYE_WB     = 5'd12,  // centre or left edge per unit, or its default
-    OP_WAIT       = 5'd13,  // SETTLE or OSC_RUNTIME idle cycles
-    OP_TWR        = 5'd14,  // scratch word to the offset, mode from the instruction
-    OP_TRD_VREF   = 5'd15,  // read the Vref word of every group as its default
-    OP_VREF_START = 5'd16,
-    OP_VREF_WAIT  = 5'd17,  // wait for a grid point, or branch to target when done
-    OP_VREF_TWR   = 5'd18,  // receiver Vref writes of the point
-    OP_VREF_CODE  = 5'd19,  // group 0 code of the point into the scratch word
-    OP_VREF_ACK   = 5'd20,  // point taken, its search starts
-    OP_VREF_WB    = 5'd21,  // chosen code or default per group
-    OP_CMD        = 5'd22,  // command without MR table entry
-    OP_MRR        = 5'd23,  // MR table read, MRR, response byte kept
-    OP_OSC_WORD   = 5'd24   // {1, count} into the scratch word
+    OP_JOB_END      = 5'd0,   // job done pulse, or the drift measurement's done pulse
+    OP_STEP_BEGIN   = 5'd1,   // start step timer, or branch to target if the step is off
+    OP_STEP_END     = 5'd2,
+    OP_CH_LOOP      = 5'd3,   // next channel and branch to target, or fall through
+    OP_JMP          = 5'd4,
+    OP_TRD_UNITS    = 5'd5,   // read the word of every unit as its default
+    OP_TRD_WORD     = 5'd6,   // read one channel word into the scratch word
+    OP_MRW          = 5'd7,   // MR table read, then MRW of the entry
+    OP_PAT_LOAD     = 5'd8,
+    OP_EYE_START    = 5'd9,   // search over the units, step settings
+    OP_EYE_WAIT     = 5'd10,  // wait for a probe, or branch to target when done
+    OP_PROBE        = 5'd11,  // trim writes, settle, P passes, P results
+    OP_EYE_WB       = 5'd12,  // centre or left edge per unit, or its default
+    OP_WAIT         = 5'd13,  // SETTLE or OSC_RUNTIME idle cycles
+    OP_TWR          = 5'd14,  // scratch word to the offset, mode from the instruction
+    OP_TRD_VREF     = 5'd15,  // read the Vref word of every group as its default
+    OP_VREF_START   = 5'd16,
+    OP_VREF_WAIT    = 5'd17,  // wait for a grid point, or branch to target when done
+    OP_VREF_TWR     = 5'd18,  // receiver Vref writes of the point
+    OP_VREF_CODE    = 5'd19,  // group 0 code of the point into the scratch word
+    OP_VREF_ACK     = 5'd20,  // point taken, its search starts
+    OP_VREF_WB      = 5'd21,  // chosen code or default per group
+    OP_CMD          = 5'd22,  // command without MR table entry
+    OP_MRR          = 5'd23,  // MR table read, MRR, response byte kept
+    OP_OSC_WORD     = 5'd24,  // {1, count} into the scratch word
+    OP_CH_FIRST     = 5'd25,  // back to channel 0
+    OP_FIX_START    = 5'd26,  // oscillator correction of the closing pass
+    OP_FIX_WB       = 5'd27,  // moved write DQ words, when a move is due
+    OP_EYE_RECENTER = 5'd28   // fine scans around the unit defaults
   } uc_op_e;
 
   typedef enum logic [1:0] {
@@ -93,37 +97,42 @@ package mrw_ucode_pkg;
   // ---------------------------------------------------------------------
   // ENTRY POINTS AND LABELS
   // ---------------------------------------------------------------------
-  localparam uc_addr_t L_TRAIN = 7'd0;
-  localparam uc_addr_t L_CA_WAIT = 7'd6;
-  localparam uc_addr_t L_CA_WB = 7'd9;
-  localparam uc_addr_t L_WL = 7'd12;
-  localparam uc_addr_t L_WL_WAIT = 7'd16;
-  localparam uc_addr_t L_WL_WB = 7'd19;
-  localparam uc_addr_t L_GATE = 7'd22;
-  localparam uc_addr_t L_GATE_WAIT = 7'd29;
-  localparam uc_addr_t L_GATE_WB = 7'd32;
-  localparam uc_addr_t L_RD_DQ = 7'd34;
-  localparam uc_addr_t L_RD_DQ_WAIT = 7'd41;
-  localparam uc_addr_t L_RD_DQ_WB = 7'd44;
-  localparam uc_addr_t L_RD_2D = 7'd46;
-  localparam uc_addr_t L_RD_POINT = 7'd54;
-  localparam uc_addr_t L_RD_POINT_WAIT = 7'd57;
-  localparam uc_addr_t L_RD_FINAL = 7'd60;
-  localparam uc_addr_t L_RD_FINAL_WAIT = 7'd62;
-  localparam uc_addr_t L_RD_FINAL_WB = 7'd65;
-  localparam uc_addr_t L_WR_DQ = 7'd67;
-  localparam uc_addr_t L_WR_DQ_WAIT = 7'd70;
-  localparam uc_addr_t L_WR_DQ_WB = 7'd73;
-  localparam uc_addr_t L_WR_2D = 7'd75;
-  localparam uc_addr_t L_WR_POINT = 7'd79;
-  localparam uc_addr_t L_WR_POINT_WAIT = 7'd84;
-  localparam uc_addr_t L_WR_FINAL = 7'd87;
-  localparam uc_addr_t L_WR_FINAL_WAIT = 7'd91;
-  localparam uc_addr_t L_WR_FINAL_WB = 7'd94;
-  localparam uc_addr_t L_OSC = 7'd96;
-  localparam uc_addr_t L_CH_NEXT = 7'd104;
-  localparam uc_addr_t L_RESTORE = 7'd106;
-  localparam uc_addr_t L_DRIFT = 7'd113;
+  localparam uc_addr_t L_TRAIN = 8'd0;
+  localparam uc_addr_t L_CA_WAIT = 8'd6;
+  localparam uc_addr_t L_CA_WB = 8'd9;
+  localparam uc_addr_t L_WL = 8'd12;
+  localparam uc_addr_t L_WL_WAIT = 8'd16;
+  localparam uc_addr_t L_WL_WB = 8'd19;
+  localparam uc_addr_t L_GATE = 8'd22;
+  localparam uc_addr_t L_GATE_WAIT = 8'd29;
+  localparam uc_addr_t L_GATE_WB = 8'd32;
+  localparam uc_addr_t L_RD_DQ = 8'd34;
+  localparam uc_addr_t L_RD_DQ_WAIT = 8'd41;
+  localparam uc_addr_t L_RD_DQ_WB = 8'd44;
+  localparam uc_addr_t L_RD_2D = 8'd46;
+  localparam uc_addr_t L_RD_POINT = 8'd54;
+  localparam uc_addr_t L_RD_POINT_WAIT = 8'd57;
+  localparam uc_addr_t L_RD_FINAL = 8'd60;
+  localparam uc_addr_t L_RD_FINAL_WAIT = 8'd62;
+  localparam uc_addr_t L_RD_FINAL_WB = 8'd65;
+  localparam uc_addr_t L_WR_DQ = 8'd67;
+  localparam uc_addr_t L_WR_DQ_WAIT = 8'd70;
+  localparam uc_addr_t L_WR_DQ_WB = 8'd73;
+  localparam uc_addr_t L_WR_2D = 8'd75;
+  localparam uc_addr_t L_WR_POINT = 8'd79;
+  localparam uc_addr_t L_WR_POINT_WAIT = 8'd84;
+  localparam uc_addr_t L_WR_FINAL = 8'd87;
+  localparam uc_addr_t L_WR_FINAL_WAIT = 8'd91;
+  localparam uc_addr_t L_WR_FINAL_WB = 8'd94;
+  localparam uc_addr_t L_OSC = 8'd96;
+  localparam uc_addr_t L_CH_NEXT = 8'd104;
+  localparam uc_addr_t L_CLOSE = 8'd105;
+  localparam uc_addr_t L_CLOSE_CH = 8'd107;
+  localparam uc_addr_t L_CLOSE_WAIT = 8'd110;
+  localparam uc_addr_t L_CLOSE_WB = 8'd113;
+  localparam uc_addr_t L_TRAIN_END = 8'd126;
+  localparam uc_addr_t L_RESTORE = 8'd128;
+  localparam uc_addr_t L_DRIFT = 8'd136;
 
   // ---------------------------------------------------------------------
   // INSTRUCTION BUILDERS
@@ -353,7 +362,30 @@ package mrw_ucode_pkg;
 
       // next channel
       L_CH_NEXT: uc_branch(OP_CH_LOOP, L_TRAIN),
-      L_CH_NEXT + 1: uc_plain(OP_JOB_END),
+
+      // closing pass, every channel again when OSC is on
+      L_CLOSE: uc_step(STEP_OSC, L_TRAIN_END),
+      L_CLOSE + 1: uc_plain(OP_CH_FIRST),
+      L_CLOSE_CH: uc_step(STEP_OSC, L_TRAIN_END),
+      L_CLOSE_CH + 1: uc_units(OP_TRD_UNITS, UNITS_LANES, 5'(SLOT_GATE)),
+      L_CLOSE_CH + 2: uc_units(OP_EYE_RECENTER, UNITS_LANES, 5'(SLOT_GATE)),
+      L_CLOSE_WAIT: uc_branch(OP_EYE_WAIT, L_CLOSE_WB),
+      L_CLOSE_WAIT + 1: uc_probe(UNITS_LANES, 5'(SLOT_GATE), CMD_GATE_PROBE),
+      L_CLOSE_WAIT + 2: uc_branch(OP_JMP, L_CLOSE_WAIT),
+      L_CLOSE_WB: uc_eye_wb(UNITS_LANES, 5'(SLOT_GATE), 1'b0),
+      L_CLOSE_WB + 1: uc_slot(OP_TRD_WORD, 5'(SLOT_OSC_BASE)),
+      L_CLOSE_WB + 2: uc_units(OP_TRD_UNITS, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_CLOSE_WB + 3: uc_cmd(CMD_OSC_START),
+      L_CLOSE_WB + 4: uc_wait(WAIT_OSC),
+      L_CLOSE_WB + 5: uc_mrr(MRT_OSC_LSB, PAT_LO),
+      L_CLOSE_WB + 6: uc_mrr(MRT_OSC_MSB, PAT_HI),
+      L_CLOSE_WB + 7: uc_plain(OP_FIX_START),
+      L_CLOSE_WB + 8: uc_units(OP_FIX_WB, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_CLOSE_WB + 9: uc_plain(OP_OSC_WORD),
+      L_CLOSE_WB + 10: uc_twr(5'(SLOT_OSC_BASE), TWR_WORD),
+      L_CLOSE_WB + 11: uc_plain(OP_STEP_END),
+      L_CLOSE_WB + 12: uc_branch(OP_CH_LOOP, L_CLOSE_CH),
+      L_TRAIN_END: uc_plain(OP_JOB_END),
 
       // RESTORE, CA Vref then write Vref of each channel
       L_RESTORE: uc_slot(OP_TRD_WORD, 5'(SLOT_CA_VREF)),

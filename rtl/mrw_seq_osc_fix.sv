@@ -1,0 +1,239 @@
+// Oscillator correction of the closing pass: count check, delay estimates and the write DQ move.
+module mrw_seq_osc_fix
+  import mrw_pkg::*;
+#(
+    parameter int unsigned TAPS_PER_UI = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic safe_eng_abort,
+
+    input  logic                         seq_fix_clear,
+    input  logic                         seq_fix_start,
+    input  logic       [    OSC_K_W-1:0] seq_fix_k,
+    input  logic       [OSC_COUNT_W-1:0] seq_fix_count,
+    input  trim_data_t                   seq_fix_base,
+    input  logic       [OSC_COUNT_W-1:0] seq_fix_window,
+    output logic                         fix_seq_done,
+    output logic                         fix_seq_apply,   // a move of every write DQ word is due
+
+    // one write DQ word and its moved value
+    input  delay_t        seq_fix_word,
+    output delay_t        fix_seq_word,
+    output logic   [15:0] fix_seq_signature
+);
+
+  localparam int unsigned LIN_W = 17;  // 256 UI of up to 256 taps
+  localparam int unsigned DESIRED_W = OSC_EST_W - OSC_FRAC_W + 1;
+  localparam int unsigned SPLIT_BITS = 8;  // quotient bits of a UI count below 256
+  localparam int unsigned SPLIT_CNT_W = 4;
+  localparam logic [LIN_W-1:0] LIN_TAPS = LIN_W'(TAPS_PER_UI);
+  localparam logic [LIN_W-1:0] LIN_RANGE = LIN_W'(256 * TAPS_PER_UI);
+  localparam logic [9:0] TAPS_10 = 10'(TAPS_PER_UI);
+
+  typedef enum logic [1:0] {
+    FIX_IDLE  = 2'd0,
+    FIX_DIV   = 2'd1,  // both estimates
+    FIX_SPLIT = 2'd2,  // desired offset into UI and taps, one UI bit a cycle
+    FIX_DONE  = 2'd3
+  } fix_state_e;
+
+  typedef struct packed {
+    fix_state_e             state;
+    logic                   reject;
+    logic                   negative;
+    logic                   saturate;   // the move leaves the delay range for every word
+    logic                   zero;
+    logic [LIN_W-1:0]       remainder;
+    logic [SPLIT_CNT_W-1:0] bit_index;
+    logic [7:0]             move_ui;
+    logic                   done;
+  } fix_ctrl_t;
+
+  fix_ctrl_t ctrl_q;
+  fix_ctrl_t ctrl_d;
+
+  logic div_clear;
+  logic div_now_done;
+  logic div_base_done;
+  logic [OSC_EST_W-1:0] est_now;
+  logic [OSC_EST_W-1:0] est_base;
+  logic [15:0] div_now_signature;
+  logic [15:0] div_base_signature;
+
+  logic [OSC_COUNT_W:0] count_gap;
+  logic reject_now;
+  logic signed [OSC_EST_W:0] est_diff;
+  logic signed [OSC_EST_W:0] est_round;
+  logic signed [DESIRED_W-1:0] desired;
+  logic [DESIRED_W-1:0] desired_mag;
+  logic [LIN_W-1:0] trial_step;
+  logic [LIN_W:0] trial;
+
+  assign div_clear = safe_eng_abort || seq_fix_clear;
+
+  // COUNT CHECK
+  always_comb begin
+    count_gap = (seq_fix_count >= seq_fix_base[OSC_COUNT_W-1:0]) ?
+                {1'b0, seq_fix_count} - {1'b0, seq_fix_base[OSC_COUNT_W-1:0]} :
+                {1'b0, seq_fix_base[OSC_COUNT_W-1:0]} - {1'b0, seq_fix_count};
+    reject_now = !seq_fix_base[TRIM_DATA_W-1] || (seq_fix_count == '0) ||
+                 (seq_fix_base[OSC_COUNT_W-1:0] == '0) || (count_gap > {1'b0, seq_fix_window});
+  end
+
+  // DELAY ESTIMATES
+  mrw_osc_div u_div_now (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .drift_div_clear    (div_clear),
+      .drift_div_start    (seq_fix_start),
+      .drift_div_dividend (seq_fix_k),
+      .drift_div_divisor  (seq_fix_count),
+      .div_drift_done     (div_now_done),
+      .div_drift_quotient (est_now),
+      .div_drift_signature(div_now_signature)
+  );
+
+  mrw_osc_div u_div_base (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .drift_div_clear    (div_clear),
+      .drift_div_start    (seq_fix_start),
+      .drift_div_dividend (seq_fix_k),
+      .drift_div_divisor  (seq_fix_base[OSC_COUNT_W-1:0]),
+      .div_drift_done     (div_base_done),
+      .div_drift_quotient (est_base),
+      .div_drift_signature(div_base_signature)
+  );
+
+  // DESIRED OFFSET, halves rounded up
+  always_comb begin
+    est_diff = $signed({1'b0, est_now}) - $signed({1'b0, est_base});
+    est_round = est_diff + (OSC_EST_W + 1)'(128);
+    desired = DESIRED_W'(est_round >>> OSC_FRAC_W);
+    desired_mag = desired[DESIRED_W-1] ? DESIRED_W'(-desired) : DESIRED_W'(desired);
+  end
+
+  // one restoring step of the split by T
+  assign trial_step = LIN_TAPS << ctrl_q.bit_index;
+  assign trial = {1'b0, ctrl_q.remainder} - {1'b0, trial_step};
+
+  always_comb begin
+    ctrl_d = ctrl_q;
+    ctrl_d.done = 1'b0;
+
+    unique case (ctrl_q.state)
+      FIX_IDLE: begin
+        if (seq_fix_start) begin
+          ctrl_d.reject = reject_now;
+          ctrl_d.state  = FIX_DIV;
+        end
+      end
+
+      FIX_DIV: begin
+        if (div_now_done && div_base_done) begin
+          ctrl_d.negative = desired[DESIRED_W-1];
+          ctrl_d.zero = (desired == '0);
+          ctrl_d.saturate = (desired_mag >= DESIRED_W'(LIN_RANGE));
+          ctrl_d.remainder = LIN_W'(desired_mag);
+          ctrl_d.bit_index = SPLIT_CNT_W'(SPLIT_BITS - 1);
+          ctrl_d.move_ui = '0;
+          ctrl_d.state = FIX_SPLIT;
+        end
+      end
+
+      FIX_SPLIT: begin
+        if (!trial[LIN_W]) begin
+          ctrl_d.remainder = trial[LIN_W-1:0];
+          ctrl_d.move_ui[ctrl_q.bit_index[2:0]] = 1'b1;
+        end
+        ctrl_d.bit_index = ctrl_q.bit_index - 1'b1;
+        if (ctrl_q.bit_index == '0) begin
+          ctrl_d.done  = 1'b1;
+          ctrl_d.state = FIX_DONE;
+        end
+      end
+
+      FIX_DONE: begin
+        if (seq_fix_start) begin
+          ctrl_d.reject = reject_now;
+          ctrl_d.state  = FIX_DIV;
+        end
+      end
+
+      default: begin
+        ctrl_d.state = FIX_IDLE;
+      end
+    endcase
+
+    if (seq_fix_clear) begin
+      ctrl_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_q <= '0;
+    end else if (safe_eng_abort) begin
+      ctrl_q <= '0;
+    end else begin
+      ctrl_q <= ctrl_d;
+    end
+  end
+
+  assign fix_seq_done  = ctrl_q.done;
+  assign fix_seq_apply = !ctrl_q.reject && !ctrl_q.zero;
+
+  // WORD MOVE, saturating at {0, 0} and {255, T-1}
+  logic [9:0] tap_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a wrapped tap sum is below T, so its top bits are zero
+  logic [9:0] tap_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [9:0] ui_next;
+  logic tap_wrap;
+
+  always_comb begin
+    if (ctrl_q.negative) begin
+      tap_sum  = {2'b00, seq_fix_word.tap} - ctrl_q.remainder[9:0];
+      tap_wrap = tap_sum[9];
+      tap_next = tap_wrap ? tap_sum + TAPS_10 : tap_sum;
+      ui_next  = {2'b00, seq_fix_word.ui} - {2'b00, ctrl_q.move_ui} - 10'(tap_wrap);
+      if (ctrl_q.saturate || ui_next[9]) begin
+        fix_seq_word = '0;
+      end else begin
+        fix_seq_word = '{ui: ui_next[7:0], tap: tap_next[7:0]};
+      end
+    end else begin
+      tap_sum  = {2'b00, seq_fix_word.tap} + ctrl_q.remainder[9:0];
+      tap_wrap = (tap_sum >= TAPS_10);
+      tap_next = tap_wrap ? tap_sum - TAPS_10 : tap_sum;
+      ui_next  = {2'b00, seq_fix_word.ui} + {2'b00, ctrl_q.move_ui} + 10'(tap_wrap);
+      if (ctrl_q.saturate || (ui_next > 10'd255)) begin
+        fix_seq_word = '{ui: 8'hFF, tap: 8'(TAPS_PER_UI - 1)};
+      end else begin
+        fix_seq_word = '{ui: ui_next[7:0], tap: tap_next[7:0]};
+      end
+    end
+  end
+
+  // STATE SIGNATURE
+  localparam int unsigned SIG_W = 16;
+  localparam int unsigned STATE_W = $bits(fix_ctrl_t);
+  localparam int unsigned SIG_CHUNKS = (STATE_W + SIG_W - 1) / SIG_W;
+
+  logic [SIG_CHUNKS*SIG_W-1:0] state_bits;
+  logic [SIG_W-1:0] ctrl_signature;
+
+  assign state_bits = (SIG_CHUNKS * SIG_W)'(ctrl_q);
+
+  always_comb begin
+    ctrl_signature = '0;
+    for (int chunk = 0; chunk < SIG_CHUNKS; chunk++) begin
+      ctrl_signature ^= state_bits[chunk*SIG_W+:SIG_W];
+    end
+  end
+
+  assign fix_seq_signature = ctrl_signature ^ div_now_signature ^ div_base_signature;
+
+endmodule
