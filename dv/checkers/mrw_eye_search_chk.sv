@@ -223,17 +223,22 @@ module mrw_eye_search_chk
   delay_t [NUM_UNITS-1:0]      run_hi_q;
   logic   [NUM_UNITS-1:0][8:0] run_step_q;
   logic   [NUM_UNITS-1:0]      found_seen_q;
+  logic                        started_q;
 
+  // A re-centre start keeps found high across the start, with the given centre in the edge
+  // registers in the cycle after it, so the run is also taken in that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_lo_q     <= '0;
       run_hi_q     <= '0;
       run_step_q   <= '0;
       found_seen_q <= '0;
+      started_q    <= 1'b0;
     end else begin
       found_seen_q <= eye_seq_found;
+      started_q    <= seq_eye_start && !seq_eye_clear;
       for (int u = 0; u < NUM_UNITS; u++) begin
-        if (eye_seq_found[u] && !found_seen_q[u]) begin
+        if (eye_seq_found[u] && (!found_seen_q[u] || started_q)) begin
           run_lo_q[u]   <= unit_low[u];
           run_hi_q[u]   <= unit_high[u];
           run_step_q[u] <= pass_step_q;
