@@ -138,6 +138,13 @@ module mrw_tb_dram
   int                  drift_wr_cycles;
   int                  drift_gate_cycles;
 
+  // Gate monitor of normal read traffic: a lane whose gate trim sits more than a tap
+  // before the drifted window centre reports the burst late, more than a tap after it
+  // early, on about one cycle in eight
+  bit                  gate_monitor_on;
+  logic [NUM_LANES-1:0] monitor_early;
+  logic [NUM_LANES-1:0] monitor_late;
+
   // Responses owed per channel and trim class, and the trims they were taken at
   int                  outstanding       [NUM_CH]       [NUM_CLS];
   logic   [SNAP_W-1:0] snapshot          [NUM_CH]       [NUM_CLS];
@@ -727,6 +734,25 @@ module mrw_tb_dram
 
   // verilator lint_on BLKSEQ
 
+  // GATE MONITOR
+  always @(posedge clk) begin
+    monitor_early <= '0;
+    monitor_late  <= '0;
+    if (rst_n && gate_monitor_on) begin
+      for (int unit = 0; unit < NUM_LANES; unit++) begin
+        int position;
+        int centre;
+        bit bad_tap;
+        position = gate_linear(unit / L, unit % L, bad_tap);
+        centre   = (tb_dram_win_lo[unit] + tb_dram_win_hi[unit]) / 2 + gate_drift();
+        if ($urandom_range(7) == 0) begin
+          monitor_late[unit]  <= (position < centre - 1);
+          monitor_early[unit] <= (position > centre + 1);
+        end
+      end
+    end
+  end
+
   // Inputs of the block change half a cycle away from its sampling edge
   always @(negedge clk) begin
     cmd_req_ready <= ready_next;
@@ -749,6 +775,9 @@ module mrw_tb_dram
     drift_wr_cycles      = 0;
     drift_gate_cycles    = 0;
     osc_k                = 64'h10_0000;
+    gate_monitor_on      = 0;
+    monitor_early        = '0;
+    monitor_late         = '0;
     cmd_req_ready        = 1'b0;
     ready_next           = 1'b0;
     rsp_valid_next       = 1'b0;

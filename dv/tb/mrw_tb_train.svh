@@ -27,6 +27,16 @@
 
   assign dram_mrt_addr = mrt_addr;
 
+  // The device model's gate monitor drives the PHY gate samples while a test asks for it
+  bit tr_gate_monitor;
+
+  always @(negedge clk) begin
+    if (tr_gate_monitor) begin
+      phy_gate_early <= dram.monitor_early;
+      phy_gate_late  <= dram.monitor_late;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       beat_offer_pending <= 1'b0;
@@ -785,6 +795,94 @@
     end
   endtask
 
+  // Tracking under a drift of the write DQS-to-DQ delay and of the read gate: every
+  // write DQ word's and gate word's move since training against the device model's
+  // drift, sampled every 4,096 cycles
+  task automatic test_drift_residual(int step_en);
+    int     drift_cycles;
+    int     run_cycles;
+    int     trained [NUM_CH][8*L];
+    int     gate    [NUM_CH][L];
+    int     worst;
+    int     worst_gate;
+    string  where;
+    longint osc_k;
+    drift_cycles = 20_000;
+    run_cycles   = 200_000;
+    void'($value$plusargs("DRIFT_CYCLES=%d", drift_cycles));
+    void'($value$plusargs("DRIFT_RUN=%d", run_cycles));
+    boot_train(1, step_en);
+
+    // K puts the count near 30,000 at the shortest drawn delay of 3 UI, so one count stays
+    // far below a tap, and the plausibility window takes a drift of a few percent
+    osc_k = longint'(30_000) * 3 * T;
+    if (osc_k > 64'h00FF_FFFF) osc_k = 64'h00FF_FFFF;
+    apb_write(fsp_addr(0, FSP_OSC_K), 32'(osc_k));
+    apb_write(16'(32'(REG_FSP2_BASE) + 32'hC), 32'h1000);
+    dram.osc_k = osc_k;
+
+    trim_wr_allowed = 1;
+    allowed_ops     = 16'h01FF;
+    dfi_first_init(0, $urandom_range(20, 2));
+    trim_wr_allowed = 0;
+    q_wr.delete();
+    q_cmd.delete();
+    q_gate.delete();
+    q_beat.delete();
+    q_rec.delete();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int unit = 0; unit < 8 * L; unit++)
+        trained[ch][unit] = linear_of(bus_word(ch, (unit / 8) * SLOTS_PER_LANE + SLOT_WR_DQ0 + unit % 8));
+      for (int lane = 0; lane < L; lane++) gate[ch][lane] = linear_of(gate_word(ch, lane));
+    end
+
+    // The monitor only reports a gate off the window centre, so the gate's residual is
+    // taken against its own trained value plus the drift
+    dram.start_drift(drift_cycles, drift_cycles);
+    dram.gate_monitor_on = 1;
+    tr_gate_monitor      = 1;
+    ctrl_track_en        = 1;
+    allowed_ops          = (16'(1) << CMD_OSC_START) | (16'(1) << CMD_MRR);
+    apb_write(REG_CTRL, 32'h6);
+    worst      = 0;
+    worst_gate = 0;
+    where      = "";
+    for (int sample = 0; sample < run_cycles / 4096; sample++) begin
+      repeat (4096) @(posedge clk);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int unit = 0; unit < 8 * L; unit++) begin
+          int residual;
+          residual = linear_of(bus_word(ch, (unit / 8) * SLOTS_PER_LANE + SLOT_WR_DQ0 + unit % 8)) -
+              trained[ch][unit] - dram.wr_drift();
+          if (residual < 0) residual = -residual;
+          if (residual > worst) begin
+            worst = residual;
+            where = $sformatf("ch %0d DQ %0d", ch, unit);
+          end
+        end
+        for (int lane = 0; lane < L; lane++) begin
+          int residual;
+          residual = linear_of(gate_word(ch, lane)) - gate[ch][lane] - dram.gate_drift();
+          if (residual < 0) residual = -residual;
+          if (residual > worst_gate) worst_gate = residual;
+        end
+      end
+    end
+    $display("drift residual: write DQ worst %0d taps (%s), gate worst %0d taps, over %0d cycles at 1 tap per %0d cycles, drift %0d taps",
+             worst, where, worst_gate, run_cycles, drift_cycles, dram.wr_drift());
+    if (worst > 3) fail($sformatf("write DQ drift residual %0d taps, above 3", worst));
+    if (worst_gate > 3) fail($sformatf("gate drift residual %0d taps, above 3", worst_gate));
+    if (dram.wr_drift() == 0) fail("no drift during the run");
+    apb_write(REG_CTRL, 32'h0);
+    tr_gate_monitor      = 0;
+    dram.gate_monitor_on = 0;
+    phy_gate_early       = '0;
+    phy_gate_late        = '0;
+    repeat (200) @(posedge clk);
+    ctrl_track_en = 0;
+    allowed_ops   = '0;
+  endtask
+
   int tr_geometry_steps[3] = '{0, 3, 5};
 
   // The device model's windows against the C routine's, for many channel seeds and every
@@ -855,6 +953,7 @@
       "train_time": test_train_time();
       "train_centring": test_train_centring(steps);
       "dram_geometry": test_dram_geometry();
+      "drift_residual": test_drift_residual(steps);
       default: ran = 1'b0;
     endcase
   endtask
