@@ -988,9 +988,11 @@ the gate around its trained value, ``c_k1 = c_k2 =`` the gate word, with
 tracking) is applied as a training write and whose count becomes the new
 OSC_BASE.
 
-* The re-centre sends no MRW. Every lane takes part and is found, its fine
-  probes are word writes per lane, and every lane's centre is written, lane
-  0 first.
+* The re-centre first sends MRWs of the RDQCAL_LO, RDQCAL_HI and
+  RDQCAL_INV entries, as the gate step does, because a restore or a job
+  without the read steps has not set the calibration pattern. Every lane
+  takes part and is found, its fine probes are word writes per lane, and
+  every lane's centre is written, lane 0 first.
 * The measurement is the one of the OSC step, with ``b`` from the OSC_BASE
   word that step wrote. When the count is not rejected and ``desired`` is
   not 0, every WR_DQ word of the channel is written, in unit order, with its

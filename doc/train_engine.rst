@@ -139,14 +139,15 @@ Address   Label             Routine
 96-103    ``L_OSC``         OSC: OSC_START, OSC_RUNTIME wait, MRR OSC_LSB, MRR OSC_MSB,
                             ``{1, count}`` to slot 24
 104       ``L_CH_NEXT``     next channel, or on to the closing pass
-105-126   ``L_CLOSE``       closing pass when OSC is on, per channel: read slot 17 of every lane,
+105-130   ``L_CLOSE``       closing pass when OSC is on, per channel: read slot 17 of every lane,
+                            the three RDQCAL MRWs, pattern load,
                             re-centre search with GATE_PROBE probes, centres to slot 17, read
                             slot 24 and the WR_DQ words, OSC_START, OSC_RUNTIME wait, the two
                             MRRs, correction, moved WR_DQ words, ``{1, count}`` to slot 24;
                             then job end
-128-134   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, then a
-                            SETTLE wait and job end
-136-142   ``L_DRIFT``       read slot 24 and slot 19 of every lane, OSC_START, OSC_RUNTIME wait,
+132-138   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, a
+                            SETTLE wait, then the closing pass from ``L_CLOSE``
+140-146   ``L_DRIFT``       read slot 24 and slot 19 of every lane, OSC_START, OSC_RUNTIME wait,
                             MRR OSC_LSB, MRR OSC_MSB, done pulse
 ========= ================= ===================================================================
 
@@ -250,7 +251,9 @@ Closing pass
 ~~~~~~~~~~~~
 
 The closing pass runs inside the OSC step of each channel, so the step timer
-and bit 7 of the step error cover it. ``mrw_seq_osc_fix`` starts two
+and bit 7 of the step error cover it. It sends the three RDQCAL MRWs again
+before the re-centre, because a restore job or a training without the read
+steps has not set the calibration pattern in the DRAM. ``mrw_seq_osc_fix`` starts two
 restoring dividers (``mrw_osc_div``) on ``K * 256 / n`` and ``K * 256 / b``
 and checks the count against the baseline word in the same cycle. The two
 quotients finish together after 32 cycles. The rounded difference
@@ -301,7 +304,9 @@ Jobs and results
   starts the job when the sequencer is free. A start of JOB_NONE ends at once
   with JOB_OK.
 * OP_JOB_END reports JOB_STEP_ERR when any bit of the step error is set and
-  JOB_OK otherwise. The restore job always reports JOB_OK.
+  JOB_OK otherwise. The restore job runs the closing pass when OSC is
+  enabled, whose re-centre always finds every lane, so it reports JOB_OK
+  unless its step limit stops it.
 * ``eng_dfi_step_err``, ``eng_dfi_job_status`` and ``eng_dfi_timeout_ch``
   hold their values after the pulse, until the next job changes them. The
   step error is cleared when a job starts.

@@ -128,11 +128,11 @@ package mrw_ucode_pkg;
   localparam uc_addr_t L_CH_NEXT = 8'd104;
   localparam uc_addr_t L_CLOSE = 8'd105;
   localparam uc_addr_t L_CLOSE_CH = 8'd107;
-  localparam uc_addr_t L_CLOSE_WAIT = 8'd110;
-  localparam uc_addr_t L_CLOSE_WB = 8'd113;
-  localparam uc_addr_t L_TRAIN_END = 8'd126;
-  localparam uc_addr_t L_RESTORE = 8'd128;
-  localparam uc_addr_t L_DRIFT = 8'd136;
+  localparam uc_addr_t L_CLOSE_WAIT = 8'd114;
+  localparam uc_addr_t L_CLOSE_WB = 8'd117;
+  localparam uc_addr_t L_TRAIN_END = 8'd130;
+  localparam uc_addr_t L_RESTORE = 8'd132;
+  localparam uc_addr_t L_DRIFT = 8'd140;
 
   // ---------------------------------------------------------------------
   // INSTRUCTION BUILDERS
@@ -363,12 +363,18 @@ package mrw_ucode_pkg;
       // next channel
       L_CH_NEXT: uc_branch(OP_CH_LOOP, L_TRAIN),
 
-      // closing pass, every channel again when OSC is on
+      // Closing pass, every channel again when OSC is on. The calibration
+      // pattern is sent again, because a restore or a job without the read
+      // steps has not set it in the DRAM.
       L_CLOSE: uc_step(STEP_OSC, L_TRAIN_END),
       L_CLOSE + 1: uc_plain(OP_CH_FIRST),
       L_CLOSE_CH: uc_step(STEP_OSC, L_TRAIN_END),
       L_CLOSE_CH + 1: uc_units(OP_TRD_UNITS, UNITS_LANES, 5'(SLOT_GATE)),
-      L_CLOSE_CH + 2: uc_units(OP_EYE_RECENTER, UNITS_LANES, 5'(SLOT_GATE)),
+      L_CLOSE_CH + 2: uc_mrw(MRT_RDQCAL_LO, PAT_LO, 1'b0),
+      L_CLOSE_CH + 3: uc_mrw(MRT_RDQCAL_HI, PAT_HI, 1'b0),
+      L_CLOSE_CH + 4: uc_mrw(MRT_RDQCAL_INV, PAT_INV, 1'b0),
+      L_CLOSE_CH + 5: uc_plain(OP_PAT_LOAD),
+      L_CLOSE_CH + 6: uc_units(OP_EYE_RECENTER, UNITS_LANES, 5'(SLOT_GATE)),
       L_CLOSE_WAIT: uc_branch(OP_EYE_WAIT, L_CLOSE_WB),
       L_CLOSE_WAIT + 1: uc_probe(UNITS_LANES, 5'(SLOT_GATE), CMD_GATE_PROBE),
       L_CLOSE_WAIT + 2: uc_branch(OP_JMP, L_CLOSE_WAIT),
@@ -387,14 +393,14 @@ package mrw_ucode_pkg;
       L_CLOSE_WB + 12: uc_branch(OP_CH_LOOP, L_CLOSE_CH),
       L_TRAIN_END: uc_plain(OP_JOB_END),
 
-      // RESTORE, CA Vref then write Vref of each channel
+      // RESTORE, CA Vref then write Vref of each channel, then the closing pass
       L_RESTORE: uc_slot(OP_TRD_WORD, 5'(SLOT_CA_VREF)),
       L_RESTORE + 1: uc_mrw(MRT_CA_VREF, PAT_NONE, 1'b1),
       L_RESTORE + 2: uc_slot(OP_TRD_WORD, 5'(SLOT_WR_VREF)),
       L_RESTORE + 3: uc_mrw(MRT_WR_VREF, PAT_NONE, 1'b1),
       L_RESTORE + 4: uc_branch(OP_CH_LOOP, L_RESTORE),
       L_RESTORE + 5: uc_plain(OP_WAIT),
-      L_RESTORE + 6: uc_plain(OP_JOB_END),
+      L_RESTORE + 6: uc_branch(OP_JMP, L_CLOSE),
 
       // DRIFT MEASUREMENT, commands only inside the channel's window
       L_DRIFT: uc_slot(OP_TRD_WORD, 5'(SLOT_OSC_BASE)),
