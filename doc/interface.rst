@@ -999,6 +999,10 @@ OSC_BASE.
   delay moved by ``desired`` taps (not limited to 4), saturating at
   ``{0, 0}`` and ``{255, T - 1}``. WR_OFS is not written. Then the OSC_BASE
   word is written with ``{1, n}``, also after a rejected count.
+* The closing pass on restore (see DFI handshake) is this pass unchanged,
+  after the restore MRWs of every channel and their ``SETTLE`` wait, with the
+  bulk-loaded words as the gate words and ``b``. Its range is the same
+  (``S = T``), so it follows a drift of up to one UI less ``MIN_RUN`` taps.
 
 FIFO data
 ~~~~~~~~~
