@@ -1002,7 +1002,7 @@ OSC_BASE.
 * The closing pass on restore (see DFI handshake) is this pass unchanged,
   after the restore MRWs of every channel and their ``SETTLE`` wait, with the
   bulk-loaded words as the gate words and ``b``. Its range is the same
-  (``S = T``), so it follows a drift of up to one UI less ``MIN_RUN`` taps.
+  (``S = T``).
 
 FIFO data
 ~~~~~~~~~
