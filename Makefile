@@ -11,10 +11,16 @@ C_LIST       ?= dv/model/model.f
 JOBS         ?= $(shell nproc)
 VLT_WAIVERS  ?= rtl/lint/verilator.vlt
 
-# Parameter corners linted besides the default build, one corner a word
-LINT_CORNERS ?= min max
+# Parameter corners linted besides the default build, one corner a word. Together
+# with the default build they take every parameter to its minimum, default and
+# maximum, and odd takes each to a value that is not a power of two. Every corner
+# is linted in the flop build and in the macro build, whose RAM wrapper tiles
+# each bank size differently.
+LINT_CORNERS ?= min max odd wide
 CORNER_min   := -GNUM_CH=1 -GLANES_PER_CH=1 -GTAPS_PER_UI=32 -GNUM_FSP=2
 CORNER_max   := -GNUM_CH=4 -GLANES_PER_CH=4 -GTAPS_PER_UI=256 -GNUM_FSP=8
+CORNER_odd   := -GNUM_CH=3 -GLANES_PER_CH=3 -GTAPS_PER_UI=100 -GNUM_FSP=5
+CORNER_wide  := -GNUM_CH=1 -GLANES_PER_CH=4 -GTAPS_PER_UI=256 -GNUM_FSP=2
 
 include tools/flow.mk
 
@@ -53,11 +59,17 @@ lint: check-files
 	  case $$corner in \
 	    min) params="$(CORNER_min)";; \
 	    max) params="$(CORNER_max)";; \
+	    odd) params="$(CORNER_odd)";; \
+	    wide) params="$(CORNER_wide)";; \
 	    *) echo "error: unknown lint corner $$corner" >&2; exit 1;; \
 	  esac; \
 	  echo "lint: $(TOP), corner $$corner"; \
 	  $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) -f $(RTL_F) --top-module $(TOP) $$params; \
 	  slang -q -Werror -f $(RTL_F) --top $(TOP) $$params; \
+	  echo "lint: $(TOP), corner $$corner, macro build"; \
+	  $(VERILATOR) --lint-only -Wall $(VLT_WAIVERS) +define+MRW_MACROS $(RAM_MODELS) -f $(RTL_F) \
+	    --top-module $(TOP) $$params; \
+	  slang -q -Werror -D MRW_MACROS $(RAM_MODELS) -f $(RTL_F) --top $(TOP) $$params; \
 	done
 	@echo "lint: clean"
 
