@@ -193,6 +193,13 @@ train_switch          Switch to an untrained set point after another was trained
                       the new set point against the model (DR-02).
 train_restore         Switches among four trained set points: restore MRWs, the
                       device's CA and write Vrefs, the restored words (DR-03).
+drift_residual        Oscillator and gate tracking under a drift of 1 tap per
+                      20,000 cycles of the write DQS-to-DQ delay and of the gate
+                      window for 200,000 cycles: every write DQ and gate word
+                      within 3 taps of its trained value plus the drift, at the
+                      default build, NUM_CH 4 and TAPS_PER_UI 256. The device
+                      model has no data rate, so the 533 and 4266 MT/s cases
+                      differ only in its delay in taps and are not run apart.
 train_time            Initial training of one set point in the default build
                       within 600,000 DFI cycles, counted from the rise of
                       ``dfi_init_start`` to the rise of ``dfi_init_complete``.
@@ -327,7 +334,5 @@ Case                               Check
 ================================== ==============================================================
 Restore after absence (DR-18)      Train set point 0, run 400,000 cycles on set point 1 with drift,
                                    return: residual within 3 taps from ``dfi_init_complete`` on.
-Drift residual                     1 tap per 20,000 cycles, residual within 3 taps, at the default
-                                   build, NUM_CH = 4 and TAPS_PER_UI = 256 at 533 and 4266 MT/s.
 Gate overshoot (DR-04)             Gate drift with windows granted late: residual within 3 taps.
 ================================== ==============================================================
