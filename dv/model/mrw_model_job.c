@@ -411,7 +411,7 @@ static int move_delay(int word, int taps)
     return mrw_split_word(position < 0 ? 0 : (position > top ? top : position));
 }
 
-/* Fine gate re-centre around the trained words, then a new oscillator baseline */
+/* Calibration pattern, fine gate re-centre around the trained words, new oscillator baseline */
 static void closing_pass(int ch)
 {
     int anchor[MAX_UNITS] = {0};
@@ -422,6 +422,7 @@ static void closing_pass(int ch)
     int desired;
 
     read_words(ch, &search_gate, lanes, start);
+    rdqcal_mrws(ch, STEP_CLOSING);
     for (lane = 0; lane < lanes; lane++)
         anchor[lane] = mrw_linear(start[lane]);
     mrw_eye_start_fine(&job.eye, lanes, (1 << lanes) - 1, anchor, mrw_build.taps, job.min_run,
