@@ -162,11 +162,13 @@ Residual error
 The residual after a measurement is the drift since that read, plus half a
 tap of rounding, plus the quantization of one count, ``E(n) - E(n + 1)``,
 which is about ``E / n`` taps. With a 4,096-cycle interval and a drift of
-1 tap per 20,000 cycles the first term is 0.2 taps. ``OSC_RUNTIME`` must be
-long enough that ``E / n`` stays below about half a tap (a count of at
-least twice the delay in taps), and ``K`` is chosen so that ``K / n`` is the
-delay in taps, so K grows with the run time. The 8 fraction bits add at
-most 1/256 tap. A step is limited to four taps, so a drift faster than four
+1 tap per 20,000 cycles the first term is 0.2 taps. ``K`` is chosen so
+that ``K / n`` is the delay ``E`` in taps, that is the product of the delay
+and the count, so a longer ``OSC_RUNTIME`` needs a larger K. The
+quantization stays below half a tap while ``n >= 2E``, so ``K >= 2E^2``.
+24 bits of K allow that for delays up to about 2,900 taps, which covers
+``TAPS_PER_UI = 256`` at 4266 MT/s. The 8 fraction bits add at most 1/256
+tap. A step is limited to four taps, so a drift faster than four
 taps per interval is not followed in one measurement. The residual target
 of the requirements is measured by the top-level drift tests, which are not
 run yet.
