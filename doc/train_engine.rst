@@ -140,11 +140,10 @@ Address   Label             Routine
                             ``{1, count}`` to slot 24
 104       ``L_CH_NEXT``     next channel, or on to the closing pass
 105-130   ``L_CLOSE``       closing pass when OSC is on, per channel: read slot 17 of every lane,
-                            the three RDQCAL MRWs, pattern load,
-                            re-centre search with GATE_PROBE probes, centres to slot 17, read
-                            slot 24 and the WR_DQ words, OSC_START, OSC_RUNTIME wait, the two
-                            MRRs, correction, moved WR_DQ words, ``{1, count}`` to slot 24;
-                            then job end
+                            the three RDQCAL MRWs, pattern load, re-centre search with
+                            GATE_PROBE probes, centres to slot 17, read slot 24 and the WR_DQ
+                            words, OSC_START, OSC_RUNTIME wait, the two MRRs, correction, moved
+                            WR_DQ words, ``{1, count}`` to slot 24; then job end
 132-138   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, a
                             SETTLE wait, then the closing pass from ``L_CLOSE``
 140-146   ``L_DRIFT``       read slot 24 and slot 19 of every lane, OSC_START, OSC_RUNTIME wait,
@@ -157,14 +156,14 @@ Search settings
 The eye search samples its settings with ``seq_eye_start``. OP_EYE_START
 takes them from the step, and OP_VREF_ACK from the grid point.
 
-============== ================== ============== =============== ======== =========================
-Started by     R0                 S              N               Rescan   Units
-============== ================== ============== =============== ======== =========================
-GATE step      ``GATE_START``     ``T``          ``GATE_POINTS`` off      lanes
-other steps    0                  ``COARSE_STEP`` ``SCAN_POINTS`` on      step's units
-grid point     0                  S or S'        N or N'         off      ``vref_seq_unit_en``
-re-centre      gate words         ``T``          unused          off      lanes
-============== ================== ============== =============== ======== =========================
+============== ================== =============== ================= ======== =========================
+Started by     R0                 S               N                 Rescan   Units
+============== ================== =============== ================= ======== =========================
+GATE step      ``GATE_START``     ``T``           ``GATE_POINTS``   off      lanes
+other steps    0                  ``COARSE_STEP`` ``SCAN_POINTS``   on       step's units
+grid point     0                  S or S'         N or N'           off      ``vref_seq_unit_en``
+re-centre      gate words         ``T``           unused            off      lanes
+============== ================== =============== ================= ======== =========================
 
 A re-centre start raises ``seq_eye_recenter`` and gives each lane's gate
 word, read at the start of the closing pass of the channel, on
