@@ -814,17 +814,17 @@ A unit is what one search result belongs to. Unit ``u`` of a per-bit step is
 DQ ``u`` of the channel (lane ``u / 8``, bit ``u % 8``), with slot
 ``32 * (u / 8) + offset + u % 8``.
 
-======== ======== ================= ====== ============== ===============
-Step     Units    Kind searched     R0     S              N
-======== ======== ================= ====== ============== ===============
-CA       1        CA_DLY            0      ``COARSE_STEP`` ``SCAN_POINTS``
-WL       L lanes  WL_DQS            0      ``COARSE_STEP`` ``SCAN_POINTS``
-GATE     L lanes  GATE              GATE_START one UI (T)  ``GATE_POINTS``
-RD_DQ    8L bits  RD_DQ             0      ``COARSE_STEP`` ``SCAN_POINTS``
-RD_2D    8L bits  RD_DQ             0      ``COARSE_STEP`` ``SCAN_POINTS``
-WR_DQ    8L bits  WR_DQ             0      ``COARSE_STEP`` ``SCAN_POINTS``
-WR_2D    8L bits  WR_DQ             0      ``COARSE_STEP`` ``SCAN_POINTS``
-======== ======== ================= ====== ============== ===============
+======== ======== ================= ============== =============== ===============
+Step     Units    Kind searched     R0             S               N
+======== ======== ================= ============== =============== ===============
+CA       1        CA_DLY            0              ``COARSE_STEP`` ``SCAN_POINTS``
+WL       L lanes  WL_DQS            0              ``COARSE_STEP`` ``SCAN_POINTS``
+GATE     L lanes  GATE              ``GATE_START`` one UI (T)      ``GATE_POINTS``
+RD_DQ    8L bits  RD_DQ             0              ``COARSE_STEP`` ``SCAN_POINTS``
+RD_2D    8L bits  RD_DQ             0              ``COARSE_STEP`` ``SCAN_POINTS``
+WR_DQ    8L bits  WR_DQ             0              ``COARSE_STEP`` ``SCAN_POINTS``
+WR_2D    8L bits  WR_DQ             0              ``COARSE_STEP`` ``SCAN_POINTS``
+======== ======== ================= ============== =============== ===============
 
 F is ``MIN_RUN`` and P is ``PASSES`` in every step. The gate search runs
 without rescans, and every other search runs with them, except the searches
