@@ -115,13 +115,14 @@ mutants: check-files check-sim-tool
 # Seeded channels trained on the full top level, split across parallel runs, with the
 # trained words compared with the true centres of the C channel routine. Runs outside
 # `make test` because it does not fit in that target's time.
-CENTERING_RUNS ?= 100
+CENTERING_RUNS  ?= 100
+CENTERING_FLAGS ?=
 
 .PHONY: centering
 centering: check-files check-sim-tool
 	@$(call require_tool,python3)
 	python3 dv/scripts/centering.py --runs $(CENTERING_RUNS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
-	  --tb-dir $(TB_DIR) --out $(BUILD)/centering --jobs $(JOBS)
+	  --tb-dir $(TB_DIR) --out $(BUILD)/centering --jobs $(JOBS) $(CENTERING_FLAGS)
 
 # COVERAGE
 # Line, branch and cover-point coverage of the RTL under Verilator, from the builds of

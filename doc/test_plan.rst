@@ -94,6 +94,8 @@ poison_delta          A double-bit upset of an active gate word one cycle before
                       (``+LEAD=0``: in the cycle of) a granted gate delta on its
                       lane: no trim-bus change before the default load, defaults
                       within 64 cycles of the upset, cause 3 with its location.
+poison_wr_delta       The same for an active write DQ word one cycle before the
+                      write step of its lane that follows an oscillator read.
 sbe_three             Single-bit flips in three active words in one cycle:
                       ``SBE_COUNT`` active field 3, words corrected in place.
 scrub_sbe             A single-bit error in any shadow word found by the scrub,
@@ -211,7 +213,17 @@ and each channel's trained words are read through the active window and
 compared with the true centres of the C channel routine. A channel counts
 as a hit when every trained delay is within 2 taps, and the target is 95%.
 Misses are listed by channel seed in ``centering.txt``. It is kept out of
-``make test`` because the runs do not fit in that target's time.
+``make test`` because the runs do not fit in that target's time: one
+training of the default build simulates about 200,000 to 340,000 cycles in
+about 15 s of processor time, so the 100 runs alone take about 25 minutes of
+processor time.
+
+So far the statistic has been run only without the oscillator step
+(``make centering CENTERING_FLAGS="--plusargs +STEPS=7f"``): 200 of 200
+channels were within 2 taps, with a worst error of 2 taps on 42 channels.
+The same runs took 160,527 to 335,642 DFI cycles per training (median
+255,517) against the limit of 600,000. The run with every step, and
+``train_time``, wait for the closing pass.
 
 The tests that enable the oscillator step are listed as expected failures
 until the design runs the closing pass. The same cases also run with every
