@@ -483,6 +483,32 @@ static void test_rescan(void)
     expect_int("short run pass", mrw_model_eye_pass_index(), 2);
     expect_int("short run probes", probe_count, 52);
 
+    /*
+     * Re-centre at T 64, S 64, F 2, units 0 and 1 around 0x0404 (260) and 0x0010 (16).
+     * Unit 0 passes 230..290: left scan 197..261 gives 230, right scan 259..323 gives 290,
+     * centre 260. Unit 1 passes 0..40: left scan -47..17, probed from 0, gives 0; right
+     * scan 15..79 gives 40, centre 20. 65 + 65 probes; the first 47 hold unit 0 alone.
+     */
+    {
+        int anchor[32] = {0};
+        anchor[0] = 0x0404;
+        anchor[1] = 0x0010;
+        set_window(0, 230, 290);
+        set_window(1, 0, 40);
+        mrw_model_eye_begin_recentre(2, 0x3, anchor, 64, 2, 1);
+        found = run_search(64, 1, pass_windows, center);
+        expect_int("recentre found", found, 0x3);
+        expect_int("recentre centre 0", center[0], 0x0404);
+        expect_int("recentre centre 1", center[1], 20);
+        expect_int("recentre probes", probe_count, 130);
+        expect_int("recentre first mask", probes[0].mask, 0x1);
+        expect_int("recentre first uniform", probes[0].uniform, 0);
+        expect_int("recentre mask at 0", probes[47].mask, 0x3);
+        mrw_model_eye_edges(left, right);
+        expect_int("recentre left 1", left[1], 0);
+        expect_int("recentre right 0", right[0], 0x0422);
+    }
+
     /* N' is capped at 255: N 200 gives 399 */
     set_window(0, 1, 0);
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 2, 200, 1, 1, 1);

@@ -25,6 +25,10 @@ import "DPI-C" function void mrw_model_eye_begin_rescan(input int units, input i
                                                         input int coarse_step, input int points,
                                                         input int min_run, input int passes,
                                                         input int rescan);
+import "DPI-C" function void mrw_model_eye_begin_recentre(input int units, input int unit_en,
+                                                          input int center[32],
+                                                          input int coarse_step, input int min_run,
+                                                          input int passes);
 import "DPI-C" function int mrw_model_eye_next(output int pos[32], output int mask,
                                                output int uniform);
 import "DPI-C" function void mrw_model_eye_command(input int pass_mask);

@@ -288,6 +288,17 @@ void mrw_model_eye_begin_rescan(int units, int unit_en, int range_start_word, in
                   min_run, passes, rescan);
 }
 
+/* Fine scans only, c_k1 = c_k2 = each unit's centre word */
+void mrw_model_eye_begin_recentre(int units, int unit_en, const int *center, int coarse_step,
+                                  int min_run, int passes)
+{
+    int anchor[MAX_UNITS];
+    int u;
+    for (u = 0; u < MAX_UNITS; u++)
+        anchor[u] = mrw_linear(center[u]);
+    mrw_eye_start_fine(&dpi_eye, units, unit_en, anchor, coarse_step, min_run, passes);
+}
+
 int mrw_model_eye_next(int *pos, int *mask, int *uniform)
 {
     int u;
