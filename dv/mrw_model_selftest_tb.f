@@ -1,0 +1,1 @@
+dv/model/mrw_model_selftest_tb.sv
