@@ -34,6 +34,8 @@ module mrw_eye_tb;
   logic   [          7:0] seq_eye_points;
   logic   [          2:0] seq_eye_passes;
   logic                   seq_eye_rescan;
+  logic                   seq_eye_recenter;
+  delay_t [NUM_UNITS-1:0] seq_eye_center;
   logic                   eye_seq_probe_valid;
   logic                   eye_seq_probe_uniform;
   logic   [NUM_UNITS-1:0] eye_seq_probe_mask;
@@ -63,6 +65,8 @@ module mrw_eye_tb;
       .seq_eye_points       (seq_eye_points),
       .seq_eye_passes       (seq_eye_passes),
       .seq_eye_rescan       (seq_eye_rescan),
+      .seq_eye_recenter     (seq_eye_recenter),
+      .seq_eye_center       (seq_eye_center),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),
       .eye_seq_probe_mask   (eye_seq_probe_mask),
@@ -175,6 +179,8 @@ module mrw_eye_tb;
   int cfg_min_run;
   int cfg_passes;
   int cfg_rescan;
+  int cfg_recenter;
+  int cfg_center[32];  // c_k1 = c_k2 of a re-centre search, split words
 
   // Pass windows
   int win_kind[NUM_UNITS];
@@ -582,6 +588,39 @@ module mrw_eye_tb;
     cfg_rescan = 1;
   endtask
 
+  // Closing-pass re-centre: no coarse scan, fine scans around a given centre per unit. The
+  // eye has moved by up to about S since the centre was found, now and then far enough that
+  // an edge falls outside its scan, and some centres sit close to 0.
+  task automatic config_recenter();
+    cfg_unit_en = random_unit_en();
+    cfg_step = (pick(0, 2) == 0) ? pick(1, TAPS_PER_UI) : TAPS_PER_UI;
+    cfg_min_run = pick(1, 8);
+    cfg_passes = odd_passes();
+    cfg_range_start = 0;
+    cfg_points = 1;
+    cfg_rescan = pick(0, 1);
+    cfg_recenter = 1;
+    noise_width = (pick(0, 2) == 0) ? pick(1, 2) : 0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      int centre;
+      int half;
+      centre = (pick(0, 4) == 0) ? pick(0, cfg_step) : pick(cfg_step, 6 * TAPS_PER_UI);
+      half = pick(cfg_min_run, 2 * cfg_step + cfg_min_run);
+      cfg_center[u] = split_word(centre);
+      twin_lo[u] = 1;
+      twin_hi[u] = 0;
+      if (pick(0, 9) == 0) begin
+        win_kind[u] = WIN_NONE;
+        win_lo[u]   = 1;
+        win_hi[u]   = 0;
+      end else begin
+        win_kind[u] = WIN_WIDE;
+        win_lo[u]   = centre - half + pick(-cfg_step, cfg_step);
+        win_hi[u]   = win_lo[u] + 2 * half;
+      end
+    end
+  endtask
+
   task automatic config_rescan_random();
     case (pick(
         0, 4
@@ -732,7 +771,8 @@ module mrw_eye_tb;
     end
     units_found += $countones(exp_found);
 
-    if (noise_width == 0)
+    // A re-centre scan may not reach both edges of a wide eye, so it stays out of the figure
+    if (noise_width == 0 && cfg_recenter == 0)
       for (int u = 0; u < NUM_UNITS; u++) begin
         real err;
         if (!exp_found[u] || win_kind[u] == WIN_NARROW || twin_lo[u] <= twin_hi[u]) continue;
@@ -832,8 +872,12 @@ module mrw_eye_tb;
     searches++;
     search_ok = 1'b0;
     if (cfg_rescan != 0) rescan_searches++;
-    mrw_model_eye_begin_rescan(NUM_UNITS, cfg_unit_en, split_word(cfg_range_start), cfg_step,
-                               cfg_points, cfg_min_run, cfg_passes, cfg_rescan);
+    if (cfg_recenter != 0)
+      mrw_model_eye_begin_recentre(NUM_UNITS, cfg_unit_en, cfg_center, cfg_step, cfg_min_run,
+                                   cfg_passes);
+    else
+      mrw_model_eye_begin_rescan(NUM_UNITS, cfg_unit_en, split_word(cfg_range_start), cfg_step,
+                                 cfg_points, cfg_min_run, cfg_passes, cfg_rescan);
 
     seq_eye_unit_en     = NUM_UNITS'(cfg_unit_en);
     seq_eye_range_start = delay_t'(split_word(cfg_range_start));
@@ -842,13 +886,17 @@ module mrw_eye_tb;
     seq_eye_points      = 8'(cfg_points);
     seq_eye_passes      = 3'(cfg_passes);
     seq_eye_rescan      = cfg_rescan != 0;
-    seq_eye_start       = 1'b1;
-    seq_vref_point_ack  = vref_ack_with_start;
+    seq_eye_recenter    = cfg_recenter != 0;
+    for (int u = 0; u < NUM_UNITS; u++) seq_eye_center[u] = delay_t'(16'(cfg_center[u]));
+    seq_eye_start      = 1'b1;
+    seq_vref_point_ack = vref_ack_with_start;
     tick();
     seq_eye_start       = 1'b0;
     seq_vref_point_ack  = 1'b0;
     vref_ack_with_start = 1'b0;
     seq_eye_rescan      = 1'($urandom);
+    seq_eye_recenter    = 1'($urandom);
+    seq_eye_center      = {NUM_UNITS{delay_t'($urandom)}};
 
     probe               = 0;
     forever begin
@@ -1016,6 +1064,7 @@ module mrw_eye_tb;
     cfg_range_start = pick(0, 2 * TAPS_PER_UI);
     cfg_points = pick(16, 30);
     cfg_rescan = 0;
+    cfg_recenter = 0;
     if (kind == GRID_REPEAT) begin
       cfg_step = 16;
       cfg_min_run = pick(1, 2);
@@ -1394,6 +1443,13 @@ module mrw_eye_tb;
           run_search(-1, 0, 1'b0);
         end
       end
+      // Closing-pass re-centre searches
+      "eye_recenter":
+      for (int i = 0; i < 2 * count; i++) begin
+        config_recenter();
+        if (i % 5 == 4) run_search(pick(0, 10), pick(0, cfg_passes), 1'b0);
+        else run_search(-1, 0, 1'b0);
+      end
       // Rescans: narrow eyes at every alignment, no eye, straddles, noise
       "eye_rescan_narrow": begin
         min_rescan_probes = 1;
@@ -1492,6 +1548,7 @@ module mrw_eye_tb;
     end_points = 0;
     default_groups = 0;
     cfg_rescan = 0;
+    cfg_recenter = 0;
     center_err_sum = 0.0;
     center_err_max = 0.0;
     center_err_count = 0;
@@ -1512,6 +1569,8 @@ module mrw_eye_tb;
     seq_eye_points      = '0;
     seq_eye_passes      = 3'd1;
     seq_eye_rescan      = 1'b0;
+    seq_eye_recenter    = 1'b0;
+    seq_eye_center      = '0;
     seq_vref_grid       = '0;
     seq_vref_per_lane   = 1'b0;
     seq_vref_dflt       = '0;
