@@ -337,3 +337,14 @@ fine probe of the bit steps adds one write per unit. The target is 600,000
 DFI cycles for the training of one set point in the default build.
 ``make test`` with the ``train_time`` line of the training list measures it
 against the device model.
+
+========================================== ============================ ================
+Training list line                         Setting                      DFI cycles
+========================================== ============================ ================
+``train_time mrw_tb 1``                    every step, P = 1            210,280
+``train_full mrw_tb 3 +PASSES=3``          every step, P = 3, S = 8     278,903
+``train_full mrw_tb 6`` (4 channels x 4)   every step                   694,536
+========================================== ============================ ================
+
+The figures are from ``dfi_init_start`` to ``dfi_init_complete``, closing
+pass included, with ``cmd_req_ready`` high 60% of the cycles.
