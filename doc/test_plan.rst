@@ -116,10 +116,9 @@ Drift tracking
 
 The write steps are checked against the reference model's conversion of the
 count the device model returned, and every step that lands in an open window
-moves the expected words by the rules of Deltas. ``drift_sbe_window``,
-``drift_withhold`` and ``drift_cut_window`` start from a training with the
-oscillator step checked against the model, so they are expected failures
-while that step's closing pass is.
+moves the expected words by the rules of Deltas. The tests start from a
+training with the oscillator step, scored against the model where the test
+needs its words.
 
 ===================== ============================================================
 Test                  What it shows
@@ -199,9 +198,8 @@ drift_residual        Oscillator and gate tracking under a drift of 1 tap per
                       20,000 cycles of the write DQS-to-DQ delay and of the gate
                       window for 200,000 cycles: every write DQ and gate word
                       within 3 taps of its trained value plus the drift, at the
-                      default build, NUM_CH 4 and TAPS_PER_UI 256. The device
-                      model has no data rate, so the 533 and 4266 MT/s cases
-                      differ only in its delay in taps and are not run apart.
+                      default build, NUM_CH 4, and TAPS_PER_UI 256 at 4266 and
+                      533 MT/s (the device's delay in taps follows the rate).
 train_time            Initial training of one set point in the default build
                       within 600,000 DFI cycles, counted from the rise of
                       ``dfi_init_start`` to the rise of ``dfi_init_complete``.
@@ -273,6 +271,7 @@ WR_SLOPE (14)    channel    T/8 to T/4
 JITTER (15)      channel    0 to T/32 (0 to 1 below      J
                             T = 64)
 TDQS2DQ (16)     channel    3T to 6T                     write DQS-to-DQ delay ``d0`` in taps
+                                                         at 4266 MT/s
 ================ ========== ============================ =========================================
 
 The draws are integers, uniform and inclusive, from a counter-based
@@ -299,8 +298,9 @@ Answers of the model:
 * FIFO_WR data is stored per DQ, with at least one transfer flipped on every
   DQ outside its write eye at the channel's write Vref. FIFO_RD returns the
   stored burst.
-* OSC_START latches ``round(K / (d0 + drift))``, saturated to 15 bits, with
-  ``K`` the active set point's ``OSC_K``. MRRs at the OSC_LSB and OSC_MSB
+* OSC_START latches ``round(K / (d + drift))``, saturated to 15 bits, with
+  ``K`` the active set point's ``OSC_K`` and ``d = floor(d0 * RATE / 4266)``
+  the delay in taps at the data rate the test sets. MRRs at the OSC_LSB and OSC_MSB
   entries' addresses return its two bytes, and any other MRR returns the last
   opcode written to that address.
 * Responses come back in order, 16 to 32 cycles after the command, with
@@ -308,7 +308,7 @@ Answers of the model:
   with occasional stalls of 10 to 60 cycles.
 
 Drift starts when a test asks for it and adds ``drift`` taps, one every
-given number of cycles, to every ``WR_C`` of the channel, to ``d0`` and to
+given number of cycles, to every ``WR_C`` of the channel, to ``d`` and to
 the gate window.
 
 For every accepted command with a response the model records the per-unit

@@ -109,6 +109,7 @@ module mrw_tb_dram
   logic   [UNITS-1:0]  fifo_bad          [NUM_CH];
   int                  fifo_jitter       [NUM_CH]       [UNITS];
   longint              osc_k;
+  int                  rate_mts;
 
   // CHANNEL GEOMETRY
   // Positions are linear taps. Unit windows are [C - H(v), C + H(v)] with
@@ -433,11 +434,17 @@ module mrw_tb_dram
     if (addr === tb_dram_mrt_addr[MRT_WL_EXIT]) wl_mode[c] = 0;
   endfunction
 
+  // Write DQS-to-DQ delay in taps at the data rate of the active set point; d0 is drawn
+  // at 4266 MT/s and a tap is longer at a lower rate
+  function automatic longint dqs2dq_taps(int c);
+    return longint'(tdqs2dq[c]) * longint'(rate_mts) / 4266;
+  endfunction
+
   // Oscillator count of the current write DQS-to-DQ delay, rounded
   function automatic logic [14:0] oscillator_count(int c);
     longint delay;
     longint count;
-    delay = longint'(tdqs2dq[c] + wr_drift());
+    delay = dqs2dq_taps(c) + longint'(wr_drift());
     if (delay < 1) delay = 1;
     count = (osc_k + delay / 2) / delay;
     if (count > 32767) count = 32767;
@@ -775,6 +782,7 @@ module mrw_tb_dram
     drift_wr_cycles      = 0;
     drift_gate_cycles    = 0;
     osc_k                = 64'h10_0000;
+    rate_mts             = 4266;
     gate_monitor_on      = 0;
     monitor_early        = '0;
     monitor_late         = '0;

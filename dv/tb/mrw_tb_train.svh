@@ -165,7 +165,8 @@
 
   // Every training trim write and command of one job in order against the model, with
   // the device model's recorded results handed to the model as it asks for them
-  task automatic sb_job(int f);
+  task automatic sb_job(int f, bit restore = 0);
+    int        words      [512];
     int        ev         [8];
     int        data       [8];
     int        kind;
@@ -179,7 +180,14 @@
     sb_events   = 0;
     sb_step_err = 0;
     last_at     = 0;
-    mrw_model_job_begin_regs(f);
+    if (restore) begin
+      for (int i = 0; i < 512; i++) words[i] = 0;
+      for (int ch = 0; ch < NUM_CH; ch++)
+      for (int slot = 0; slot < SLOTS; slot++) words[128*ch+slot] = int'(exp_shadow[f][ch][slot]);
+      mrw_model_restore_begin_regs(f, words);
+    end else begin
+      mrw_model_job_begin_regs(f);
+    end
     forever begin
       kind = mrw_model_job_next(ev, data);
       if (kind == EV_END) begin
@@ -743,49 +751,44 @@
       trim_wr_allowed = 1;
       allowed_ops     = 16'h01FF;
       q_beat.delete();
+      q_rec.delete();
       q_wr.delete();
+      fork
+        sb_job(f, 1);
+      join_none
       dfi_freq_start(f, $urandom_range(60, 5));
       dfi_freq_end();
+      repeat (4) @(posedge clk);
+      if (!sb_done && !sb_failed)
+        fail($sformatf("restore of set point %0d ended before the expected sequence, after %0d events",
+                       f, sb_events));
+      sb_abort = 1;
+      @(posedge clk);
+      sb_abort = 0;
+      if (sb_done && q_wr.size() != 0) fail($sformatf("restore: %0d extra trim writes", q_wr.size()));
+      if (sb_done && q_beat.size() != 0) fail($sformatf("restore: %0d extra commands", q_beat.size()));
       trim_wr_allowed = 0;
       allowed_ops     = '0;
+
+      // The DRAM holds the set point's Vrefs, and every word is the model's
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        for (int k2 = 0; k2 < 2; k2++) begin
-          beat_rec_t  beat;
-          int         entry;
-          int         slot;
-          logic [7:0] opcode;
-          entry = (k2 == 0) ? int'(MRT_CA_VREF) : int'(MRT_WR_VREF);
-          slot = (k2 == 0) ? SLOT_CA_VREF : SLOT_WR_VREF;
-          opcode = {mrt_opcode[entry][7], exp_shadow[f][ch][slot][6:0]};
-          if (q_beat.size() == 0) begin
-            fail($sformatf("restore of set point %0d: restore MRW %0d of ch %0d missing", f, k2, ch));
-            break;
-          end
-          beat = q_beat.pop_front();
-          if (beat.op != CMD_MRW || int'(beat.ch) != ch || beat.addr != mrt_addr[entry] ||
-              beat.opcode != opcode)
-            fail($sformatf("restore of set point %0d, MRW %0d of ch %0d: op %0d ch %0d addr 0x%02h opcode 0x%02h, expected addr 0x%02h opcode 0x%02h",
-                           f, k2, ch, beat.op, beat.ch, beat.addr, beat.opcode, mrt_addr[entry],
-                           opcode));
-        end
         if (dram.ca_vref[ch] != int'(exp_shadow[f][ch][SLOT_CA_VREF][6:0]))
           fail($sformatf("set point %0d ch %0d: DRAM CA Vref %0d, word %0d", f, ch,
                          dram.ca_vref[ch], exp_shadow[f][ch][SLOT_CA_VREF][6:0]));
         if (dram.wr_vref[ch] != int'(exp_shadow[f][ch][SLOT_WR_VREF][6:0]))
           fail($sformatf("set point %0d ch %0d: DRAM write Vref %0d, word %0d", f, ch,
                          dram.wr_vref[ch], exp_shadow[f][ch][SLOT_WR_VREF][6:0]));
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          trim_kind_e kind;
-          kind = slot_kind(SLOT_W'(slot));
-          if (!slot_on_bus(slot) || kind == KIND_GATE || kind == KIND_WR_DQ) continue;
-          if (bus_word(ch, slot) !== bus_value(exp_shadow[f][ch][slot], slot))
-            fail($sformatf("set point %0d ch %0d slot %0d restored as 0x%04h, trained 0x%04h", f,
-                           ch, slot, bus_word(ch, slot), exp_shadow[f][ch][slot]));
-        end
+        for (int slot = 0; slot < SLOTS; slot++)
+        if (slot_defined(slot)) exp_word[f][ch][slot] = 16'(mrw_model_job_word(ch, slot));
       end
-      foreach (q_beat[i])
-      if (!(q_beat[i].op inside {CMD_GATE_PROBE, CMD_OSC_START, CMD_MRR}))
-        fail($sformatf("restore of set point %0d: op %0d after the restore MRWs", f, q_beat[i].op));
+      check_trim_bus_words($sformatf("after restoring set point %0d", f), exp_word[f]);
+      for (int ch = 0; ch < NUM_CH; ch++)
+      for (int slot = 0; slot < SLOTS; slot++)
+      if (slot_defined(slot))
+        apb_expect(active_addr(ch, slot), {16'h0, exp_word[f][ch][slot]}, 32'hFFFF_FFFF,
+                   $sformatf("restored set point %0d active ch %0d slot %0d", f, ch, slot));
+      for (int ch = 0; ch < NUM_CH; ch++)
+      for (int slot = 0; slot < SLOTS; slot++) exp_shadow[f][ch][slot] = exp_word[f][ch][slot];
       q_wr.delete();
       q_cmd.delete();
       q_gate.delete();
@@ -807,19 +810,29 @@
     int     worst_gate;
     string  where;
     longint osc_k;
+    longint shortest;
+    int     rate;
     drift_cycles = 20_000;
     run_cycles   = 200_000;
     void'($value$plusargs("DRIFT_CYCLES=%d", drift_cycles));
     void'($value$plusargs("DRIFT_RUN=%d", run_cycles));
+    if (!$value$plusargs("RATE=%d", rate)) rate = 4266;
     boot_train(1, step_en);
+    apb_write(fsp_addr(0, FSP_RATE), 32'(rate));
+    dram.rate_mts = rate;
 
-    // K puts the count near 30,000 at the shortest drawn delay of 3 UI, so one count stays
-    // far below a tap, and the plausibility window takes a drift of a few percent
-    osc_k = longint'(30_000) * 3 * T;
+    // K puts the count near 30,000 at the shortest drawn delay (3 UI at 4266 MT/s), so one
+    // count stays far below a tap, and the plausibility window takes a drift of a few
+    // percent
+    shortest = longint'(3 * T) * rate / 4266;
+    if (shortest < 1) shortest = 1;
+    osc_k = longint'(30_000) * shortest;
     if (osc_k > 64'h00FF_FFFF) osc_k = 64'h00FF_FFFF;
     apb_write(fsp_addr(0, FSP_OSC_K), 32'(osc_k));
     apb_write(16'(32'(REG_FSP2_BASE) + 32'hC), 32'h1000);
     dram.osc_k = osc_k;
+    $display("rate %0d MT/s, OSC_K %0d, write DQS-to-DQ delay %0d taps on ch 0", rate, osc_k,
+             dram.dqs2dq_taps(0));
 
     trim_wr_allowed = 1;
     allowed_ops     = 16'h01FF;
