@@ -7,7 +7,7 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
-LINE_RE = re.compile(r"^centring: channel seed (\d+) (hit|miss) worst ([0-9.]+) taps(?: at (.*))?$")
+LINE_RE = re.compile(r"^centring: channel seed (\d+)\s+(hit|miss)\s+worst ([0-9.]+) taps(?: at (.*))?$")
 TARGET = 0.95
 WITHIN = 2.0
 
