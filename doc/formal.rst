@@ -44,7 +44,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - T = 32
      - smtbmc bitwuzla
      - bounded, depth 24 (23 cycles after reset)
-     - time-out, steps 0 to 17 clean
+     - time-out, steps 0 to 16 clean
      - 540
      - ``make formal``
    * - Trim bus changes only two cycles after a granted cause
@@ -53,7 +53,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - k-induction, k = 3, unbounded
      - pass
-     - 105
+     - 15
      - ``make formal``
    * - Uncorrectable active word reported within 4 cycles and held off the
        trim bus
@@ -62,7 +62,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - bounded, depth 10
      - pass
-     - 463
+     - 78
      - ``make formal``
    * - Every single flip corrected, every double flip flagged
      - ``mrw_secded_enc``, ``mrw_secded_dec``
@@ -70,7 +70,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - exhaustive, combinational
      - pass
-     - 206
+     - 13
      - ``make formal``
    * - Gate step within -4 to +4 taps
      - ``mrw_drift_track``
@@ -78,7 +78,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 18
+     - 4
      - ``make formal``
    * - Engine delta step within -4 to +4 taps
      - ``mrw_train_engine``
@@ -86,7 +86,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 218
+     - 24
      - ``make formal``
    * - A delta moves a delay by at most 4 taps
      - ``mrw_trim_driver``
@@ -94,15 +94,15 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - bounded, depth 7
      - pass
-     - 410
+     - 37
      - ``make formal``
 
-The times come from one run of ``make formal`` on a shared machine with a
-load average near 90 on 8 cores, so they are upper figures, and every cover
-task reached its covers. The lockstep task reached the 540 s limit of one task
-in that run and in a run of its own, after checking steps 0 to 17 of 24 with
-no failure, so ``make formal`` failed on it. An earlier run of the same task
-at a load near 40, before the engine grew its eye-search and sequencer
+The times come from one run of ``make formal JOBS=2`` on a shared machine
+with a load average near 20 on 8 cores, so they are upper figures, and every
+cover task reached its covers. The lockstep task reached the 540 s limit of
+one task in that run and in two earlier ones at a load near 90, with no
+failure in steps 0 to 16 of 24, so ``make formal`` fails on it. An earlier
+run of the same task, before the engine grew its eye-search and sequencer
 units, passed in 481 s. The lockstep task is a known issue until it passes
 again within the limit.
 
