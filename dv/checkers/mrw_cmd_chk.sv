@@ -23,6 +23,9 @@ module mrw_cmd_chk
     input logic        [ 1:0] cmd_rsp_ch,
     input logic               cmd_rsp_last,
     input logic               safe_fault,
+    input logic               mux_cmd_valid,       // offer before the filter's hold
+    input logic               filt_eng_rsp_valid,
+    input logic               filt_regs_rsp_err,
     input logic               eng_dfi_job_done,
     input job_status_e        eng_dfi_job_status,
     input logic        [23:0] step_limit
@@ -109,6 +112,9 @@ module mrw_cmd_chk
   int                stale_q         [NUM_CH];
   bit                in_rsp_q        [NUM_CH];
   bit                rsp_live_q      [NUM_CH];
+  bit                rsp_drop_q      [NUM_CH];
+  bit                beat_pass_q;
+  bit                beat_drop_q;
   bit                abort_q;
   bit                left_on_offer_q;
   bit                offer_seen_q;
@@ -135,7 +141,10 @@ module mrw_cmd_chk
         stale_q[ch]    <= 0;
         in_rsp_q[ch]   <= 0;
         rsp_live_q[ch] <= 0;
+        rsp_drop_q[ch] <= 0;
       end
+      beat_pass_q     <= 0;
+      beat_drop_q     <= 0;
       abort_q         <= 0;
       left_on_offer_q <= 0;
       offer_seen_q    <= 0;
@@ -147,6 +156,8 @@ module mrw_cmd_chk
       stale = stale_q;
       stop  = (safe_fault && !abort_q) || (eng_dfi_job_done && eng_dfi_job_status == JOB_TIMEOUT);
       added = 0;
+      beat_pass_q <= 0;
+      beat_drop_q <= cmd_rsp_valid && int'(cmd_rsp_ch) >= NUM_CH;
       if (drain_left_q == 1 && stale_now != '0) begin
         foreach (stale[ch]) stale[ch] = 0;
       end
@@ -159,9 +170,17 @@ module mrw_cmd_chk
         end
         if (cmd_rsp_valid && int'(cmd_rsp_ch) == ch) begin
           bit live;
+          bit drop;
           live = (stop || safe_fault) ? 0 : rsp_live_q[ch];
-          if (!in_rsp_q[ch]) live = (stale[ch] == 0) && (owed[ch] != 0);
+          drop = rsp_drop_q[ch];
+          if (!in_rsp_q[ch]) begin
+            live = (stale[ch] == 0) && (owed[ch] != 0);
+            drop = (stale[ch] == 0) && (owed[ch] == 0);
+          end
           rsp_live_q[ch] <= live;
+          rsp_drop_q[ch] <= drop;
+          beat_pass_q    <= live;
+          beat_drop_q    <= drop;
           in_rsp_q[ch]   <= !cmd_rsp_last;
           if (cmd_rsp_last) begin
             if (live) owed[ch]--;
@@ -181,7 +200,7 @@ module mrw_cmd_chk
       stale_q <= stale;
       abort_q <= safe_fault;
       if (take) left_on_offer_q <= 0;
-      if (stop && cmd_req_valid && !take) left_on_offer_q <= 1;
+      if (stop && mux_cmd_valid && !take) left_on_offer_q <= 1;
       offer_seen_q <= cmd_req_valid && !cmd_req_ready;
       if (added) drain_left_q <= (step_limit == 0) ? 1 : int'(step_limit);
       else if (stale_now != '0 && drain_left_q != 0) drain_left_q <= drain_left_q - 1;
@@ -198,6 +217,23 @@ module mrw_cmd_chk
         "command of channel %0d taken while it has %0d stale responses",
         cmd_req_ch,
         stale_q[cmd_req_ch]
+    );
+
+  // Beats passed on and beats reported, one cycle after the port
+  a_rsp_passed :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) filt_eng_rsp_valid == beat_pass_q)
+  else
+    $error(
+        "response beat %s",
+        filt_eng_rsp_valid ? "passed on against the counts" : "owed but not passed on"
+    );
+
+  a_rsp_err :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) filt_regs_rsp_err == beat_drop_q)
+  else
+    $error(
+        "RSP_ERR %s",
+        filt_regs_rsp_err ? "for a beat that was owed" : "missing for a beat owed nothing"
     );
 
   a_data_zero :
@@ -225,6 +261,9 @@ bind mrw_top mrw_cmd_chk #(
     .cmd_rsp_ch        (cmd_rsp_ch),
     .cmd_rsp_last      (cmd_rsp_last),
     .safe_fault        (safe_fault),
+    .mux_cmd_valid     (mux_cmd_valid),
+    .filt_eng_rsp_valid(filt_eng_rsp_valid),
+    .filt_regs_rsp_err (filt_regs_rsp_err),
     .eng_dfi_job_done  (eng_dfi_job_done),
     .eng_dfi_job_status(eng_dfi_job_status),
     .step_limit        (regs_eng_cfg.step_limit)
