@@ -220,13 +220,12 @@ So far the statistic has been run only without the oscillator step
 (``make centering CENTERING_FLAGS="--plusargs +STEPS=7f"``): 200 of 200
 channels were within 2 taps, with a worst error of 2 taps on 42 channels.
 The same runs took 160,527 to 335,642 DFI cycles per training (median
-255,517) against the limit of 600,000. The run with every step, and
-``train_time``, wait for the closing pass.
+255,517). With every step, ``train_time`` (``make test``) measured 210,280
+DFI cycles for seed 1 (P = 1), and the default-build ``train_full`` runs took
+205,479 to 348,382 cycles for P from 1 to 7, against the limit of 600,000.
 
-The tests that enable the oscillator step are listed as expected failures
-until the design runs the closing pass. The same cases also run with every
-other step (``+STEPS=7f``) as ordinary tests, so the switch, restore,
-straddle and parameter cases are exercised meanwhile.
+The main cases also run without the oscillator step (``+STEPS=7f``) and
+with the 1D steps only (``+STEPS=2f``), so a failure can be placed in a step.
 
 Device and channel model
 ------------------------
