@@ -222,7 +222,8 @@ channels were within 2 taps, with a worst error of 2 taps on 42 channels.
 The same runs took 160,527 to 335,642 DFI cycles per training (median
 255,517). With every step, ``train_time`` (``make test``) measured 210,280
 DFI cycles for seed 1 (P = 1), and the default-build ``train_full`` runs took
-205,479 to 348,382 cycles for P from 1 to 7, against the limit of 600,000.
+205,479, 210,604 and 311,379 cycles for P of 1, 3 and 7, against the limit of
+600,000.
 
 The main cases also run without the oscillator step (``+STEPS=7f``) and
 with the 1D steps only (``+STEPS=2f``), so a failure can be placed in a step.
