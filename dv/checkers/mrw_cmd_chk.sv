@@ -219,6 +219,20 @@ module mrw_cmd_chk
         stale_q[cmd_req_ch]
     );
 
+  // The filter's counts are 4 bits wide
+  logic counts_fit;
+
+  always_comb begin
+    counts_fit = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (owed_q[ch] > 15 || stale_q[ch] > 15) counts_fit = 1'b0;
+    end
+  end
+
+  a_counts_fit :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) counts_fit)
+  else $error("more than 15 responses owed or stale on one channel");
+
   // Beats passed on and beats reported, one cycle after the port
   a_rsp_passed :
   assert property (@(posedge clk) disable iff (!rst_n_sync) filt_eng_rsp_valid == beat_pass_q)
