@@ -21,9 +21,6 @@ BUILDS = [
 
 ENGINES = ["dut.u_lockstep.u_engine_a", "dut.u_lockstep.u_engine_b"]
 
-# Widest variable the task can flip, checked against every elaborated build
-WORD_W = 1024
-
 
 def netlist(rtl_f, params, work):
     json_path = os.path.join(work, "engine_%d.json" % len(os.listdir(work)))
@@ -91,8 +88,6 @@ def main():
         for name, (width, count) in found.items():
             if width != count:
                 sys.exit("%s: %d bits but %d flops" % (name, width, count))
-            if width > WORD_W:
-                sys.exit("%s: %d bits, wider than %d" % (name, width, WORD_W))
     for name, (width, count) in builds[0].items():
         if width != count:
             sys.exit("%s: %d bits but %d flops" % (name, width, count))
@@ -121,24 +116,17 @@ def main():
     lines.append("  endcase")
     lines.append("endfunction")
     lines.append("")
-    lines.append("logic [%d:0] upset_word;" % (WORD_W - 1))
-    lines.append("")
     lines.append("// Called away from the clock edge. The variable keeps the flipped value until its")
     lines.append("// flop next loads, as an upset would. A plain write is used rather than force and")
     lines.append("// release, because a forced variable gets a second driver in the Verilator build.")
     lines.append("task automatic upset(input int engine, input int index, input int bit_index);")
-    lines.append("  logic [%d:0] flip;" % (WORD_W - 1))
-    lines.append("  flip = '0;")
-    lines.append("  flip[bit_index] = 1'b1;")
     for engine, path in enumerate(ENGINES):
         lines.append("  if (engine == %d) begin" % engine)
         lines.append("    case (index)")
         for index, name in enumerate(names):
             var = "%s.%s" % (path, name)
-            lines.append("      %d: begin" % index)
-            lines.append("        upset_word = %d'(%s) ^ flip;" % (WORD_W, var))
-            lines.append("        %s = type(%s)'(upset_word[$bits(%s)-1:0]);" % (var, var, var))
-            lines.append("      end")
+            lines.append("      %d: %s = type(%s)'($bits(%s)'(%s) ^ ($bits(%s)'(1) << bit_index));"
+                         % (index, var, var, var, var, var))
         lines.append("      default: ;")
         lines.append("    endcase")
         lines.append("  end")

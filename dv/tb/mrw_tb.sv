@@ -511,9 +511,9 @@ module mrw_tb
   endtask
 
   // One transfer, started and ended on a rising edge
-  task automatic apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
-                          output int waits, output bit aborted);
+  task automatic apb_xfer_body(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                               input logic [3:0] strb, output logic [31:0] rdata,
+                               output bit slverr, output int waits, output bit aborted);
     aborted = 0;
     waits   = 0;
     rdata   = '0;
@@ -549,6 +549,48 @@ module mrw_tb
     end
     drv_apb_psel    = 1'b0;
     drv_apb_penable = 1'b0;
+  endtask
+
+  // Transfers run in one server process, because the simulator used for line coverage
+  // inlines every task at every call site and this one has several hundred.
+  bit          apb_srv_busy;
+  bit          apb_srv_write;
+  logic [15:0] apb_srv_addr;
+  logic [31:0] apb_srv_wdata;
+  logic [ 3:0] apb_srv_strb;
+  logic [31:0] apb_srv_rdata;
+  bit          apb_srv_slverr;
+  int          apb_srv_waits;
+  bit          apb_srv_aborted;
+  event        apb_srv_go;
+  event        apb_srv_done;
+
+  initial begin
+    apb_srv_busy = 0;
+    forever begin
+      @(apb_srv_go);
+      apb_xfer_body(apb_srv_write, apb_srv_addr, apb_srv_wdata, apb_srv_strb, apb_srv_rdata,
+                    apb_srv_slverr, apb_srv_waits, apb_srv_aborted);
+      ->apb_srv_done;
+    end
+  end
+
+  task automatic apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
+                          output int waits, output bit aborted);
+    wait (!apb_srv_busy);
+    apb_srv_busy  = 1;
+    apb_srv_write = write;
+    apb_srv_addr  = addr;
+    apb_srv_wdata = wdata;
+    apb_srv_strb  = strb;
+    ->apb_srv_go;
+    @(apb_srv_done);
+    rdata        = apb_srv_rdata;
+    slverr       = apb_srv_slverr;
+    waits        = apb_srv_waits;
+    aborted      = apb_srv_aborted;
+    apb_srv_busy = 0;
   endtask
 
   // Wait states against the access type of the address
@@ -1137,6 +1179,10 @@ module mrw_tb
   endtask
 
   initial begin
+    // With its initial-edge option the Verilator build clocks every flop once at time 0, on
+    // the random start state and before rst_n falls, so the bound checkers stay off until the
+    // reset is in.
+    $assertoff(0, dut);
     rst_n              = 1'b1;
     apb_psel           = 1'b0;
     apb_penable        = 1'b0;
@@ -1199,6 +1245,8 @@ module mrw_tb
     // Falling edge before the first clock, so a random start state is reset at once
     #1;
     rst_n = 1'b0;
+    #1;
+    $asserton(0, dut);
     @(posedge clk);
     case (test_name)
       "reg_access":    test_reg_access();

@@ -356,7 +356,6 @@ endtask
 // ---------------------------------------------------------------------
 // RECOVERY_TIMEOUT
 // ---------------------------------------------------------------------
-`ifndef VERILATOR
 task automatic extra_recovery_timeout();
   int              limit;
   int              index;
@@ -481,11 +480,6 @@ task automatic extra_recovery_timeout();
   q_wr.delete();
   q_gate.delete();
 endtask
-`else
-task automatic extra_recovery_timeout();
-  fail("recovery_timeout is not built under Verilator");
-endtask
-`endif
 
 // ---------------------------------------------------------------------
 // GATE_TRACK_STEP
@@ -743,15 +737,33 @@ task automatic extra_shadow_sweep();
 endtask
 
 // EXTRA TESTS
+// The tests run in a process of their own, as the fault tests do
+string extra_test;
+event  extra_test_go;
+event  extra_test_done;
+
+initial begin
+  forever begin
+    @(extra_test_go);
+    case (extra_test)
+      "dfi_start_hold":   extra_dfi_start_hold();
+      "phyupd_window":    extra_phyupd_window();
+      "recovery_timeout": extra_recovery_timeout();
+      "gate_track_step":  extra_gate_track_step();
+      "shadow_to_bus":    extra_shadow_to_bus();
+      "shadow_sweep":     extra_shadow_sweep();
+      default:            fail($sformatf("unknown extra test %s", extra_test));
+    endcase
+    ->extra_test_done;
+  end
+end
+
 task automatic extra_tests(input string name, output bit ran);
-  ran = 1'b1;
-  case (name)
-    "dfi_start_hold":   extra_dfi_start_hold();
-    "phyupd_window":    extra_phyupd_window();
-    "recovery_timeout": extra_recovery_timeout();
-    "gate_track_step":  extra_gate_track_step();
-    "shadow_to_bus":    extra_shadow_to_bus();
-    "shadow_sweep":     extra_shadow_sweep();
-    default:            ran = 1'b0;
-  endcase
+  ran = name inside {"dfi_start_hold", "phyupd_window", "recovery_timeout", "gate_track_step",
+                       "shadow_to_bus", "shadow_sweep"};
+  if (ran) begin
+    extra_test = name;
+    ->extra_test_go;
+    @(extra_test_done);
+  end
 endtask

@@ -1,5 +1,4 @@
 // FAULT TESTS
-`ifndef VERILATOR
 `include "mrw_tb_upset.svh"
 
 localparam int FX_LIMIT = 64;  // cycles from detection to defaults on the whole trim bus
@@ -376,6 +375,10 @@ task automatic fx_upset(int engine, string phase, int cand0, int cand1);
   fx_arm($sformatf(
          "engine %s %s bit %0d (%s)", engine == 0 ? "A" : "B", upset_name(index), bit_index, phase),
          0, cand0, cand1);
+  // The upset engine's own checkers see a state no legal sequence reaches, so they stay off
+  // until the clear resets both engines. The block's response is checked here.
+  if (engine == 0) $assertoff(0, dut.u_lockstep.u_engine_a);
+  else $assertoff(0, dut.u_lockstep.u_engine_b);
   upset(engine, index, bit_index);
 endtask
 
@@ -390,8 +393,8 @@ endtask
 // Safe state after an injection; returns the set point FAULT_INFO names
 // fsp0 and fsp1 are the set points FAULT_INFO may name (none for the MR table), active the
 // valid bit that must be clear (-1: the one FAULT_INFO names)
-task automatic fx_check_safe(int cause, int fsp0, int fsp1, int active, int ch, int index,
-                             bit check_ch, bit check_index, output int info_fsp);
+task automatic fx_check_safe_body(int cause, int fsp0, int fsp1, int active, int ch, int index,
+                                  bit check_ch, bit check_index, output int info_fsp);
   logic [31:0] data;
   fx_wait_latency();
   if (fault !== 1'b1) fail("fault output low after the injection");
@@ -420,7 +423,7 @@ task automatic fx_check_safe(int cause, int fsp0, int fsp1, int active, int ch, 
 endtask
 
 // Commands after the engines stopped: the offered one, then the recovery MRWs of target f
-function automatic void fx_check_recovery(int f, string what);
+function automatic void fx_check_recovery_body(int f, string what);
   cmd_rec_t seen[$];
   cmd_rec_t expected[$];
   for (int i = fx_cmd_mark; i < q_cmd.size(); i++) seen.push_back(q_cmd[i]);
@@ -501,7 +504,7 @@ task automatic fx_hs_begin(int f, int hold);
 endtask
 
 // A handshake while the fault is latched: target's defaults, recovery MRWs, completion
-task automatic fx_hs_under_fault(int f);
+task automatic fx_hs_under_fault_body(int f);
   fx_hold = 0;
   fx_cmd_mark = q_cmd.size();
   fx_rise_offer = 0;
@@ -510,7 +513,7 @@ task automatic fx_hs_under_fault(int f);
   fx_hs_begin(f, $urandom_range(30, 3));
   fx_wait_complete($sformatf("handshake to set point %0d under the fault", f));
   fx_check_bus_default($sformatf("after a handshake to set point %0d under the fault", f), f);
-  fx_check_recovery(f, $sformatf("handshake to set point %0d under the fault", f));
+  fx_check_recovery_body(f, $sformatf("handshake to set point %0d under the fault", f));
   fx_hold_snapshot();
   fx_hold = 1;
 endtask
@@ -524,6 +527,8 @@ task automatic fx_clear();
   fx_hold = 0;
   apb_write(REG_COMMAND, 32'h1);
   repeat (4) @(posedge clk);
+  $asserton(0, dut.u_lockstep.u_engine_a);
+  $asserton(0, dut.u_lockstep.u_engine_b);
   if (fault !== 1'b0) fail("fault output still high after FAULT_CLEAR");
   apb_read(REG_STATUS, data);
   if (data[1] !== 1'b0) fail($sformatf("STATUS 0x%08h keeps FAULT after FAULT_CLEAR", data));
@@ -537,7 +542,7 @@ endtask
 
 // Gate training of set point f checked against the model, as the main tests do, with the
 // interrupt bits of irq_extra allowed in IRQ_STATUS
-task automatic fx_train(int f, bit first, logic [31:0] irq_extra);
+task automatic fx_train_body(int f, bit first, logic [31:0] irq_extra);
   logic [31:0] status;
   logic [31:0] irq_status;
   q_cmd.delete();
@@ -580,6 +585,75 @@ task automatic fx_train(int f, bit first, logic [31:0] irq_extra);
   apb_read(REG_IRQ_STATUS, irq_status);
   check_eq("IRQ_STATUS", longint'(irq_status & ~irq_extra), (exp_step_err[f] != 0) ? 6 : 2);
   apb_write(REG_IRQ_STATUS, 32'h3F & ~irq_extra);
+endtask
+
+// ---------------------------------------------------------------------
+// CALL SERVER
+// ---------------------------------------------------------------------
+// The simulator used for line coverage inlines every task at every call site, so the large
+// checks run in one server process and the tests only post requests to it.
+typedef enum int {
+  FX_REQ_TRAIN,
+  FX_REQ_SAFE,
+  FX_REQ_UNDER_FAULT,
+  FX_REQ_RECOVERY
+} fx_req_e;
+
+fx_req_e     fx_req;
+int          fx_arg_int [8];
+bit          fx_arg_bit [2];
+logic [31:0] fx_arg_word;
+string       fx_arg_what;
+int          fx_arg_out;
+event        fx_go;
+event        fx_done;
+
+initial begin
+  forever begin
+    @(fx_go);
+    case (fx_req)
+      FX_REQ_TRAIN: fx_train_body(fx_arg_int[0], fx_arg_bit[0], fx_arg_word);
+      FX_REQ_SAFE:
+      fx_check_safe_body(fx_arg_int[0], fx_arg_int[1], fx_arg_int[2], fx_arg_int[3],
+                         fx_arg_int[4], fx_arg_int[5], fx_arg_bit[0], fx_arg_bit[1], fx_arg_out);
+      FX_REQ_UNDER_FAULT: fx_hs_under_fault_body(fx_arg_int[0]);
+      FX_REQ_RECOVERY: fx_check_recovery_body(fx_arg_int[0], fx_arg_what);
+      default: fail("unknown fault-test request");
+    endcase
+    ->fx_done;
+  end
+end
+
+task automatic fx_call(fx_req_e req);
+  fx_req = req;
+  ->fx_go;
+  @(fx_done);
+endtask
+
+task automatic fx_train(int f, bit first, logic [31:0] irq_extra);
+  fx_arg_int[0] = f;
+  fx_arg_bit[0] = first;
+  fx_arg_word   = irq_extra;
+  fx_call(FX_REQ_TRAIN);
+endtask
+
+task automatic fx_check_safe(int cause, int fsp0, int fsp1, int active, int ch, int index,
+                             bit check_ch, bit check_index, output int info_fsp);
+  fx_arg_int = '{cause, fsp0, fsp1, active, ch, index, 0, 0};
+  fx_arg_bit = '{check_ch, check_index};
+  fx_call(FX_REQ_SAFE);
+  info_fsp = fx_arg_out;
+endtask
+
+task automatic fx_hs_under_fault(int f);
+  fx_arg_int[0] = f;
+  fx_call(FX_REQ_UNDER_FAULT);
+endtask
+
+task automatic fx_check_recovery(int f, string what);
+  fx_arg_int[0] = f;
+  fx_arg_what   = what;
+  fx_call(FX_REQ_RECOVERY);
 endtask
 
 // Clear, then retrain set point f, which has lost its valid bit
@@ -1185,24 +1259,33 @@ task automatic test_fault_store_double();
   fx_report_latency();
 endtask
 
-task automatic fault_tests(input string name, output bit ran);
-  ran = 1'b1;
-  fx_running = name inside {"fault_engine_a", "fault_engine_b", "fault_store_single",
-                              "fault_store_double"};
-  case (name)
-    "fault_engine_a": test_fault_engine(0);
-    "fault_engine_b": test_fault_engine(1);
-    "fault_store_single": test_fault_store_single();
-    "fault_store_double": test_fault_store_double();
-    default: ran = 1'b0;
-  endcase
-endtask
-`else
-// The injection code is left out of Verilator builds: forcing engine state there turns every
-// engine flop into a multiply driven variable and makes the build far slower.
+// Each family of tests runs in a process of its own, so that the simulator used for line
+// coverage, which inlines every task, writes each family as a separate function.
+string fx_test;
+event  fx_test_go;
+event  fx_test_done;
+
+initial begin
+  forever begin
+    @(fx_test_go);
+    case (fx_test)
+      "fault_engine_a": test_fault_engine(0);
+      "fault_engine_b": test_fault_engine(1);
+      "fault_store_single": test_fault_store_single();
+      "fault_store_double": test_fault_store_double();
+      default: fail($sformatf("unknown fault test %s", fx_test));
+    endcase
+    ->fx_test_done;
+  end
+end
+
 task automatic fault_tests(input string name, output bit ran);
   ran = name inside {"fault_engine_a", "fault_engine_b", "fault_store_single",
                        "fault_store_double"};
-  if (ran) fail($sformatf("%s is not built under Verilator", name));
+  fx_running = ran;
+  if (ran) begin
+    fx_test = name;
+    ->fx_test_go;
+    @(fx_test_done);
+  end
 endtask
-`endif
