@@ -192,8 +192,11 @@ train_stall           The command port stalls past ``STEP_LIMIT``: time-out with
 train_switch          Switch to an untrained set point after another was trained,
                       and tracked under drift, with a step disabled: every word of
                       the new set point against the model (DR-02).
-train_restore         Switches among four trained set points: restore MRWs, the
-                      device's CA and write Vrefs, the restored words (DR-03).
+train_restore         Switches among four trained set points: every restore MRW,
+                      closing-pass command and write against the model, the
+                      device's CA and write Vrefs, the restored words (DR-03);
+                      with ``+DRIFT=1`` the delays drift between switches, so
+                      the closing pass has to move the words.
 drift_residual        Oscillator and gate tracking under a drift of 1 tap per
                       20,000 cycles of the write DQS-to-DQ delay and of the gate
                       window for 200,000 cycles: every write DQ and gate word

@@ -734,20 +734,31 @@
 
   // Switches among four trained set points: restore MRWs, the DRAM's Vrefs and the words
   // no closing pass moves (DR-03)
+  // With +DRIFT=1 the write DQS-to-DQ delay and the gate drift while the set points wait,
+  // so the closing pass of every restore has to move the gate and write DQ words
   task automatic test_train_restore(int step_en);
     int sets;
     int current;
-    sets = (NUM_FSP < 4) ? NUM_FSP : 4;
+    int drift;
+    sets  = (NUM_FSP < 4) ? NUM_FSP : 4;
+    drift = 0;
+    void'($value$plusargs("DRIFT=%d", drift));
     boot_train(sets, step_en);
     for (int f = 0; f < sets; f++) begin
+      if (drift != 0) apb_write(16'(32'(REG_FSP2_BASE) + 32'h10 * f + 32'hC), 32'h1000);
       train_job(f, f == 0);
       check_job(f);
     end
+    if (drift != 0) dram.start_drift(20_000, 20_000);
     current = sets - 1;
     for (int k = 0; k < 6; k++) begin
       int f;
       do f = $urandom_range(sets - 1); while (f == current);
       current = f;
+      if (drift != 0) begin
+        repeat ($urandom_range(100_000, 60_000)) @(posedge clk);
+        $display("drift %0d taps before restoring set point %0d", dram.wr_drift(), f);
+      end
       trim_wr_allowed = 1;
       allowed_ops     = 16'h01FF;
       q_beat.delete();
