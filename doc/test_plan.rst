@@ -303,9 +303,13 @@ Answers of the model:
   stored burst.
 * OSC_START latches ``round(K / (d + drift))``, saturated to 15 bits, with
   ``K`` the active set point's ``OSC_K`` and ``d = floor(d0 * RATE / 4266)``
-  the delay in taps at the data rate the test sets. MRRs at the OSC_LSB and OSC_MSB
-  entries' addresses return its two bytes, and any other MRR returns the last
-  opcode written to that address.
+  the delay in taps at the data rate the test sets. MRRs at the OSC_LSB and
+  OSC_MSB entries' addresses return its two bytes, and any other MRR returns
+  the last opcode written to that address.
+* When a test turns on the gate monitor, each lane reports, on about one
+  cycle in eight, ``phy_gate_late`` while its gate delay is more than a tap
+  before the drifted window centre and ``phy_gate_early`` while it is more
+  than a tap after it.
 * Responses come back in order, 16 to 32 cycles after the command, with
   random gaps between beats. ``cmd_req_ready`` follows a random duty cycle
   with occasional stalls of 10 to 60 cycles.
@@ -319,6 +323,11 @@ pass mask it answered with (CA: bit 0, WL and GATE_PROBE: bit per lane,
 RDQ_CAL and FIFO_RD: bit per DQ of the channel) and, for an MRR, the byte.
 The scoreboard hands exactly these records to the C model, which predicts
 every training trim write and every command from them.
+
+A test can hold every response for a number of cycles, at once or after a
+count of further commands, so that responses outlive a step limit and
+arrive during the next job, and it can hold ``cmd_req_ready`` low for a
+number of cycles.
 
 The model also checks the port: payload held until the transfer, the last
 flag of FIFO_WR beats, zero data outside FIFO_WR, no CBT_PAT outside command
