@@ -330,8 +330,8 @@
   // ---------------------------------------------------------------------
   // JOB AND END-OF-JOB CHECKS
   // ---------------------------------------------------------------------
-  // One training handshake with the scoreboard beside it; the DFI cycle count runs from
-  // the rise of dfi_init_start to the rise of dfi_init_complete
+  // One training handshake with the scoreboard beside it. The DFI cycle count runs from
+  // the rise of dfi_init_start to the rise of dfi_init_complete.
   task automatic train_job(int f, bit first);
     longint start_cycle;
     trim_wr_allowed = 1;
@@ -410,7 +410,7 @@
   endfunction
 
   // The RTL's trained words, read through the active window, against the true centres
-  // of the C routine; a channel is a hit when every trained word is within 2 taps
+  // of the C routine. A channel is a hit when every trained word is within 2 taps.
   task automatic check_centring(int f);
     real         centre[32];
     real         err;
@@ -512,7 +512,7 @@
   endfunction
 
   // Read and write eyes of 2H + 1 taps below the coarse step S, one alignment per DQ
-  // against the coarse grid, at a Vref equal to the default so H(v) = H0; no jitter
+  // against the coarse grid, at a Vref equal to the default so H(v) = H0, without jitter
   function automatic void geometry_narrow(int coarse);
     int h0;
     h0 = (coarse - 2) / 2;
@@ -557,8 +557,8 @@
       fail($sformatf("training took %0d DFI cycles, above %0d", tr_job_cycles, limit));
   endtask
 
-  // Full training whose centres feed the centring statistic; CENTRING_SEED sets the seed of
-  // channel 0 and the others follow it
+  // Full training whose centres feed the centring statistic. CENTRING_SEED sets the seed
+  // of channel 0 and the others follow it.
   task automatic test_train_centring(int step_en);
     int unsigned base;
     if ($value$plusargs("CENTRING_SEED=%d", base))
@@ -732,10 +732,9 @@
     apb_expect(REG_SP_VALID, 32'h3, 32'h3, "SP_VALID after both trainings");
   endtask
 
-  // Switches among four trained set points: restore MRWs, the DRAM's Vrefs and the words
-  // no closing pass moves (DR-03)
-  // With +DRIFT=1 the write DQS-to-DQ delay and the gate drift while the set points wait,
-  // so the closing pass of every restore has to move the gate and write DQ words
+  // Switches among four trained set points, each restore against the model's stream and
+  // the DRAM's Vrefs (DR-03). With +DRIFT=1 the delays drift while the set points wait,
+  // so the closing pass of every restore has to move the gate and write DQ words.
   task automatic test_train_restore(int step_en);
     int sets;
     int current;
