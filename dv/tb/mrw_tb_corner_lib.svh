@@ -18,14 +18,12 @@ initial begin
   corner_complete_cycle = -1;
 end
 
-// The safe-state load may move gate trims under a probe in flight, which the device model
-// otherwise reports, so its snapshot follows the bus while an expected fault is latched.
+// The safe-state load may move trims under a probe in flight, which the device model
+// otherwise reports, so its snapshots follow the bus while an expected fault is latched.
 bit corner_running;
 
 always @(negedge clk) begin
-  if (corner_running && fault_expected && fault === 1'b1) begin
-    for (int ch = 0; ch < NUM_CH; ch++) dram.gate_snapshot[ch] = trim_gate[ch*L*16+:L*16];
-  end
+  if (corner_running && fault_expected && fault === 1'b1) dram.follow_trims();
 end
 
 // Active-bank word of a slot: lane 0 keeps slots 0 to 24, later lanes 21 words each

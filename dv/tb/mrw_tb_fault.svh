@@ -232,12 +232,10 @@ always @(posedge clk) begin
   end
 end
 
-// The safe-state default load may move gate trims under a probe in flight, which the device
-// model otherwise reports, so its snapshot follows the bus while a fault is being handled.
+// The safe-state default load may move trims under a probe in flight, which the device model
+// otherwise reports, so its snapshots follow the bus while a fault is being handled.
 always @(negedge clk) begin
-  if (fx_running && fault_expected && (fault === 1'b1 || fx_state == 2)) begin
-    for (int ch = 0; ch < NUM_CH; ch++) dram.gate_snapshot[ch] = trim_gate[ch*L*16+:L*16];
-  end
+  if (fx_running && fault_expected && (fault === 1'b1 || fx_state == 2)) dram.follow_trims();
 end
 
 // ---------------------------------------------------------------------
