@@ -1,7 +1,921 @@
+  // ---------------------------------------------------------------------
   // REVIEW TESTS
+  // ---------------------------------------------------------------------
+  localparam int RV_SAFE_LIMIT = 64;  // cycles from a failing decode to defaults on the bus
+
+  // Port bookkeeping of owed and stale responses, per channel
+  bit          rv_watch;
+  longint      rv_stop_cycle;  // first edge with a step-limit stop, -1 before it
+  longint      rv_give_up_cycle;  // stale responses count as given up from this edge on
+  int          rv_stop_cmds;  // q_cmd entries before the stop
+  bit          rv_stop_offer;  // a command was on offer at the stop
+  int          rv_owed[NUM_CH];
+  int          rv_stale[NUM_CH];
+  int          rv_engine_beats;  // beats engine A took since the stop
+  int          rv_stale_offers;  // commands offered on a channel with stale responses
+  int          rv_late_beats;  // beats that arrived after the give-up
+
+  function automatic bit rv_has_response(logic [3:0] op);
+    return op inside {CMD_MRR, CMD_CBT_PAT, CMD_WL_PULSE, CMD_FIFO_RD, CMD_RDQ_CAL, CMD_GATE_PROBE};
+  endfunction
+
+  always @(posedge clk) begin
+    if (rv_watch && rst_n) begin
+      if (rv_stop_cycle < 0 && dut.eng_dfi_job_done === 1'b1 &&
+          dut.eng_dfi_job_status === JOB_TIMEOUT) begin
+        rv_stop_cycle = cycle;
+        rv_stop_cmds  = q_cmd.size();
+        rv_stop_offer = cmd_req_valid === 1'b1;
+        for (int ch = 0; ch < NUM_CH; ch++) rv_stale[ch] = rv_owed[ch];
+        $display("[%0d] job stopped by the step limit, stale responses ch 0 %0d%s", cycle,
+                 rv_stale[0], NUM_CH > 1 ? $sformatf(", ch 1 %0d", rv_stale[NUM_CH-1]) : "");
+      end
+      if (rv_stop_cycle >= 0 && rv_give_up_cycle > 0 && cycle >= rv_give_up_cycle) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (rv_stale[ch] > 0) $display("[%0d] ch %0d: %0d stale responses given up", cycle, ch,
+                                         rv_stale[ch]);
+          rv_owed[ch]  = rv_owed[ch] - rv_stale[ch];
+          rv_stale[ch] = 0;
+        end
+        rv_give_up_cycle = 0;
+      end
+
+      if (cmd_req_valid === 1'b1 && int'(cmd_req_ch) < NUM_CH && rv_stale[int'(cmd_req_ch)] > 0 &&
+          !(rv_stop_offer && q_cmd.size() == rv_stop_cmds)) begin
+        rv_stale_offers++;
+        if (rv_stale_offers == 1)
+          fail($sformatf("command op %0d offered on ch %0d with %0d stale responses", cmd_req_op,
+                         cmd_req_ch, rv_stale[int'(cmd_req_ch)]));
+      end
+      if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1 && rv_has_response(cmd_req_op) &&
+          int'(cmd_req_ch) < NUM_CH)
+        rv_owed[int'(cmd_req_ch)]++;
+      if (cmd_rsp_valid === 1'b1 && cmd_rsp_last === 1'b1 && int'(cmd_rsp_ch) < NUM_CH) begin
+        if (rv_owed[int'(cmd_rsp_ch)] > 0) rv_owed[int'(cmd_rsp_ch)]--;
+        else if (rv_stop_cycle >= 0) rv_late_beats++;
+        if (rv_stale[int'(cmd_rsp_ch)] > 0) rv_stale[int'(cmd_rsp_ch)]--;
+      end
+      if (rv_stop_cycle >= 0 && dut.u_lockstep.u_engine_a.cmd_rsp_valid === 1'b1) rv_engine_beats++;
+    end
+  end
+
+  initial begin
+    rv_watch         = 0;
+    rv_stop_cycle    = -1;
+    rv_give_up_cycle = 0;
+    rv_stop_cmds     = 0;
+    rv_stop_offer    = 0;
+    rv_engine_beats  = 0;
+    rv_stale_offers  = 0;
+    rv_late_beats    = 0;
+    foreach (rv_owed[ch]) begin
+      rv_owed[ch]  = 0;
+      rv_stale[ch] = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // SHADOW BANK PORTS
+  // ---------------------------------------------------------------------
+  logic [NUM_CH-1:0] rv_ram_en;
+  logic [NUM_CH-1:0] rv_ram_we;
+  int                rv_ram_addr  [NUM_CH];
+  logic [      21:0] rv_ram_wdata [NUM_CH];
+  event              rv_mem_ev;
+  int                rv_mem_ch;
+  int                rv_mem_index;
+  logic [      21:0] rv_mem_word;
+
+  for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_rv_bank
+    assign rv_ram_en[gch]    = dut.u_trim_store.g_bank[gch].u_ram.ram_en;
+    assign rv_ram_we[gch]    = dut.u_trim_store.g_bank[gch].u_ram.ram_we;
+    assign rv_ram_addr[gch]  = int'(dut.u_trim_store.g_bank[gch].u_ram.ram_addr);
+    assign rv_ram_wdata[gch] = 22'(dut.u_trim_store.g_bank[gch].u_ram.ram_wdata);
+    always @(rv_mem_ev) begin
+      if (rv_mem_ch == gch) rv_mem_word = 22'(dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[rv_mem_index]);
+    end
+  end
+
+  // Stored codeword of one shadow word
+  task automatic rv_shadow_cw(int f, int ch, int slot, output logic [21:0] cw);
+    rv_mem_ch    = ch;
+    rv_mem_index = f * SLOTS + slot;
+    ->rv_mem_ev;
+    #1;
+    cw = rv_mem_word;
+  endtask
+
+  function automatic logic [21:0] rv_encode(logic [15:0] data);
+    return 22'(mrw_model_secded_encode(int'(data)));
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // OWED RESPONSES
+  // ---------------------------------------------------------------------
+
+  // A step limit stops the training of set point 1 while the device model holds the
+  // responses. They arrive after the stop, before the give-up (stale) or after it (given up).
+  // Every probe of the stopped job passes, and the next job starts below every window, so a
+  // stale beat taken by an engine changes its results.
+  task automatic rv_owed_test(bit give_up);
+    int            f;
+    int            limit;
+    int            after;
+    int            saved_lo  [NUM_LANES];
+    int            saved_hi  [NUM_LANES];
+    bit            saved_none[NUM_LANES];
+    longint        hold;
+    logic [ 31:0] data;
+    logic [ 15:0] words[NUM_CH][SLOTS];
+    corner_boot(2);
+    corner_train(0, 1, 32'h0);
+
+    f     = 1;
+    limit = 4000;
+    after = $urandom_range(4, 1);
+    hold  = give_up ? 3 * limit : limit + limit / 2;
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'(limit));
+    apb_write(REG_IRQ_STATUS, 32'hFF);
+    $display("[%0d] responses held for %0d cycles after %0d probe commands, STEP_LIMIT %0d",
+             cycle, hold, after, limit);
+    dram.hold_after_commands(after, hold);
+
+    // Training stopped by the step limit
+    q_cmd.delete();
+    q_wr.delete();
+    q_gate.delete();
+    trim_wr_allowed = 1;
+    allowed_ops     = '1;
+    foreach (rv_owed[ch]) rv_owed[ch] = 0;
+    for (int unit = 0; unit < NUM_LANES; unit++) begin
+      saved_lo[unit]   = win_lo[unit];
+      saved_hi[unit]   = win_hi[unit];
+      saved_none[unit] = win_none[unit];
+      win_lo[unit]     = 0;
+      win_hi[unit]     = 256 * T - 1;
+      win_none[unit]   = 0;
+    end
+    rv_watch         = 1;
+    rv_give_up_cycle = 0;
+    dfi_freq_start(f, $urandom_range(20, 3));
+    while (rv_stop_cycle < 0 && dfi_init_complete !== 1'b1) @(posedge clk);
+    for (int unit = 0; unit < NUM_LANES; unit++) begin
+      win_lo[unit]   = saved_lo[unit];
+      win_hi[unit]   = saved_hi[unit];
+      win_none[unit] = saved_none[unit];
+    end
+    if (rv_stop_cycle < 0) begin
+      fail("the held responses did not stop the job by its step limit");
+      return;
+    end
+    // The stop is seen here up to a few cycles after the block marks the responses stale
+    rv_give_up_cycle = rv_stop_cycle + limit - 4;
+    corner_hs_end("training stopped by the step limit");
+    trim_wr_allowed = 0;
+
+    // Stop results, read before the next job when the responses are still held
+    apb_read(REG_TRAIN_STATUS, data);
+    check_eq("TRAIN_STATUS timeout, channel and set point", longint'(data & 32'h7700),
+             longint'((32'(f) << 12) | 32'h100));
+    apb_read(REG_SP_VALID, data);
+    check_eq("SP_VALID of the stopped set point", longint'(data[f]), 0);
+    corner_default_words(f, -1, words);
+    if (!corner_bus_matches(words)) check_trim_bus_words("after the stopped training", words);
+    fx_refresh_defaults();
+    fx_cmd_mark   = rv_stop_cmds;
+    fx_rise_offer = 0;
+    fx_check_recovery(f, "training stopped by the step limit");
+
+    if (give_up) begin
+      // The given-up responses arrive while nothing is owed
+      while (dram.rsp_queue.size() != 0) @(posedge clk);
+      repeat (8) @(posedge clk);
+      if (rv_late_beats == 0) fail("no response arrived after the give-up");
+      apb_read(REG_IRQ_STATUS, data);
+      check_eq("IRQ_STATUS.RSP_ERR after late responses", longint'(data[6]), 1);
+      check_eq("IRQ_STATUS.TRAIN_ERR", longint'(data[2]), 1);
+      apb_write(REG_IRQ_STATUS, 32'hFF);
+    end else begin
+      apb_read(REG_IRQ_STATUS, data);
+      check_eq("IRQ_STATUS.TRAIN_ERR", longint'(data[2]), 1);
+      apb_write(REG_IRQ_STATUS, 32'h3F);
+    end
+    $display("[%0d] %0d stale responses consumed, %0d late beats, engine A took %0d beats", cycle,
+             dram.rsp_queue.size(), rv_late_beats, rv_engine_beats);
+    if (rv_engine_beats != 0)
+      fail($sformatf("engine A took %0d response beats after the stop", rv_engine_beats));
+
+    // The next job of the set point must match the model exactly
+    rv_watch = 0;
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd200000);
+    corner_train(f, 0, 32'h0);
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.RSP_ERR after the next job", longint'(data[6]), 0);
+  endtask
+
+  // Response beats that no command is owed: dropped, RSP_ERR set, the job of the other channel
+  // goes on as the model says
+  logic        rv_spurious_on;
+  logic [ 1:0] rv_spurious_ch;
+  logic        rv_spurious_last;
+  int          rv_spurious_sent;
+
+  // The beat is forced over the device model's idle port for one cycle
+  always @(negedge clk) begin
+    logic [BEAT_W-1:0] beat;
+    #2;
+    if (rv_spurious_on && cmd_rsp_valid !== 1'b1) begin
+      for (int w = 0; w < BEAT_W / 32; w++) beat[w*32+:32] = $urandom;
+      force cmd_rsp_valid = 1'b1;
+      force cmd_rsp_ch = rv_spurious_ch;
+      force cmd_rsp_last = rv_spurious_last;
+      force cmd_rsp_data = beat;
+      rv_spurious_on = 0;
+      rv_spurious_sent++;
+      @(negedge clk);
+      #2;
+      release cmd_rsp_valid;
+      release cmd_rsp_ch;
+      release cmd_rsp_last;
+      release cmd_rsp_data;
+    end
+  end
+
+  initial begin
+    rv_spurious_on   = 0;
+    rv_spurious_sent = 0;
+  end
+
+  task automatic rv_spurious(int ch, bit two_beats);
+    int sent;
+    sent             = rv_spurious_sent;
+    rv_spurious_ch   = 2'(ch);
+    rv_spurious_last = !two_beats;
+    rv_spurious_on   = 1;
+    while (rv_spurious_sent == sent) @(posedge clk);
+    if (two_beats) begin
+      repeat ($urandom_range(3)) @(posedge clk);
+      rv_spurious_last = 1'b1;
+      rv_spurious_on   = 1;
+      while (rv_spurious_sent == sent + 1) @(posedge clk);
+    end
+  endtask
+
+  task automatic rv_rsp_unowed();
+    logic [31:0] data;
+    int          beats;
+    corner_boot(2);
+    corner_train(0, 1, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'hFF);
+
+    // Idle block, one- and two-beat responses
+    beats = 0;
+    snapshot_trims();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      rv_spurious(ch, ch % 2 == 1);
+      repeat (6) @(posedge clk);
+      apb_read(REG_IRQ_STATUS, data);
+      check_eq($sformatf("IRQ_STATUS.RSP_ERR after an unowed beat on ch %0d", ch), longint'(data[6]),
+               1);
+      check_eq("IRQ_STATUS.FAULT", longint'(data[0]), 0);
+      apb_write(REG_IRQ_STATUS, 32'h40);
+      apb_expect(REG_IRQ_STATUS, 32'h0, 32'h40, "RSP_ERR after its clear");
+    end
+    if (!trims_unchanged()) fail("trim bus moved on an unowed response");
+
+    // During the training of channel 0, unowed beats of the last channel
+    if (NUM_CH > 1) begin
+      fork
+        begin
+          repeat ($urandom_range(400, 100)) @(posedge clk);
+          for (int i = 0; i < 3; i++) begin
+            rv_spurious(NUM_CH - 1, i == 1);
+            repeat ($urandom_range(200, 20)) @(posedge clk);
+          end
+        end
+      join_none
+    end
+    corner_train(1, 0, NUM_CH > 1 ? 32'h40 : 32'h0);
+  endtask
+
+  // Engines stopped between the two beats of a FIFO_WR: beat 1 with cmd_req_last comes before
+  // any other command. With +OFFER=1 the stop finds beat 0 still on offer, so beat 0 goes first
+  // and the block itself then makes beat 1, with zero data.
+  task automatic rv_fifo_wr_abort();
+    longint            start;
+    logic [       1:0] ch;
+    bit                seen;
+    bit                on_offer;
+    bit                offered;
+    int                info_fsp;
+    logic [BEAT_W-1:0] offered_data;
+    if (!$value$plusargs("OFFER=%d", on_offer)) on_offer = 0;
+    corner_boot(1);
+    corner_train(0, 1, 32'h0);
+
+    // Write DQ step only, on set point 1, from a frequency change
+    setup_set_point(1);
+    apb_write(fsp_addr(1, FSP_TRAIN_CFG), {8'h0, 8'(cfg_settle[1]), 5'h0, 3'(cfg_passes[1]), 8'h20});
+    q_cmd.delete();
+    trim_wr_allowed = 1;
+    allowed_ops     = '1;
+    fx_hs_begin(1, $urandom_range(20, 3));
+    seen  = 0;
+    start = cycle;
+    while (!seen && cycle - start < 200_000 && dfi_init_complete !== 1'b1) begin
+      @(posedge clk);
+      seen = cmd_req_valid === 1'b1 && cmd_req_op === CMD_FIFO_WR && cmd_req_last === 1'b0 &&
+          (on_offer ? cmd_req_ready !== 1'b1 : cmd_req_ready === 1'b1);
+    end
+    if (!seen) begin
+      fail("no FIFO_WR issued by the write DQ step");
+      return;
+    end
+    ch = cmd_req_ch;
+
+    // Hold the port closed and stop the engines. A beat on offer at the stop keeps its payload.
+    #1;
+    force dram.cmd_req_ready = 1'b0;
+    fx_arm("engine A upset at a FIFO_WR", 0, 1, 1);
+    upset(0, 0, 0);
+    while (fault !== 1'b1 && cycle - start < 200_000) @(posedge clk);
+    offered = cmd_req_valid === 1'b1 && cmd_req_op === CMD_FIFO_WR &&
+        cmd_req_last === !on_offer;
+    offered_data = cmd_req_data;
+    if (on_offer && !offered) fail("stimulus: FIFO_WR beat 0 no longer on offer at the stop");
+    fx_check_safe(1, 1, 1, -1, 0, 0, 0, 0, info_fsp);
+    @(negedge clk);
+    release dram.cmd_req_ready;
+
+    // Beat 0 first when it was still on offer
+    for (int beat = on_offer ? 0 : 1; beat < 2; beat++) begin
+      logic [BEAT_W-1:0] expected;
+      expected = (offered && (beat == 0 || !on_offer)) ? offered_data : '0;
+      start = cycle;
+      seen  = 0;
+      while (!seen && cycle - start < 10_000) begin
+        @(posedge clk);
+        seen = cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1;
+      end
+      if (!seen) fail($sformatf("FIFO_WR beat %0d missing after the stop", beat));
+      else if (cmd_req_op !== CMD_FIFO_WR || cmd_req_ch !== ch || cmd_req_last !== 1'(beat) ||
+               cmd_req_data !== expected)
+        fail($sformatf("after the stop: op %0d ch %0d last %0b, data %0s, expected FIFO_WR beat %0d on ch %0d with %0s",
+                       cmd_req_op, cmd_req_ch, cmd_req_last,
+                       cmd_req_data == expected ? "as expected" : "not as expected", beat, ch,
+                       expected == '0 ? "zero data" : "the data on offer at the stop"));
+      else
+        $display("[%0d] FIFO_WR beat %0d after the stop, %0s", cycle, beat,
+                 expected == '0 ? "with zero data" : "kept from its offer");
+    end
+    fx_wait_complete("handshake stopped at a FIFO_WR");
+    trim_wr_allowed = 0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // POISONED WORDS, SINGLE-BIT COUNTS
+  // ---------------------------------------------------------------------
+
+  // Rising edges from raising dfi_ctrlupd_req to the first edge that samples the gate delta
+  // of a pending step
+  task automatic rv_gate_delta_latency(int ch, int lane, bit late, output int latency,
+                                       output bit ok);
+    corner_gate_pending(ch, lane, late, ok);
+    if (!ok) return;
+    @(negedge clk);
+    corner_ctrlupd_req[ch] = 1'b1;
+    ok = 0;
+    latency = 0;
+    while (latency < 4000) begin
+      @(posedge clk);
+      latency++;
+      if (dut.eng_drv_delta.valid === 1'b1 && int'(dut.eng_drv_delta.ch) == ch) begin
+        ok = 1;
+        break;
+      end
+    end
+    if (!ok) fail($sformatf("ch %0d: no gate delta in the update window", ch));
+    corner_window_close(ch);
+  endtask
+
+  // A double-bit upset of an active gate word a number of cycles (+LEAD, 1 by default) before
+  // the cycle in which a granted delta for its lane reaches the driver
+  task automatic rv_poison_delta();
+    int            ch;
+    int            lane;
+    int            slot;
+    int            latency;
+    int            lead;
+    bit            late;
+    bit            ok;
+    bit            at_defaults;
+    longint        flip_at;
+    logic   [15:0] words[NUM_CH][SLOTS];
+    if (!$value$plusargs("LEAD=%d", lead)) lead = 1;
+    corner_boot(1);
+    corner_train(0, 1, 32'h0);
+    apb_write(REG_CTRL, 32'h4);
+    corner_drive_on = 1;
+    ch   = $urandom_range(NUM_CH - 1);
+    lane = $urandom_range(L - 1);
+    slot = lane * SLOTS_PER_LANE + SLOT_GATE;
+    late = $urandom_range(1);
+
+    // First step measures when the delta follows the request
+    rv_gate_delta_latency(ch, lane, late, latency, ok);
+    if (!ok) return;
+    $display("[%0d] ch %0d lane %0d: gate delta sampled %0d edges after the request", cycle, ch,
+             lane, latency);
+    if (latency < lead + 1) begin
+      fail($sformatf("stimulus: delta %0d edges after the request, too soon for a lead of %0d",
+                     latency, lead));
+      return;
+    end
+    repeat (100) @(posedge clk);
+
+    // Second step, with the word made uncorrectable before its delta
+    corner_gate_pending(ch, lane, late, ok);
+    if (!ok) return;
+    corner_default_words(0, -1, words);
+    snapshot_trims();
+    @(negedge clk);
+    corner_ctrlupd_req[ch] = 1'b1;
+    repeat (latency - 1 - lead) @(posedge clk);
+    #2;
+    dut.u_lockstep_chk.fault_injected = 1'b1;
+    flip_at = cycle;
+    corner_flip_active(ch, slot, corner_two_bit_mask());
+    $display("[%0d] ch %0d slot %0d made uncorrectable, %0d cycles before the delta", cycle, ch,
+             slot, lead);
+    repeat (lead) @(posedge clk);
+    @(posedge clk);
+    if (!(dut.eng_drv_delta.valid === 1'b1 && int'(dut.eng_drv_delta.ch) == ch &&
+          int'(dut.eng_drv_delta.lane) == lane))
+      fail("stimulus: the gate delta did not reach the driver in the expected cycle");
+    at_defaults = 0;
+    while (cycle - flip_at <= RV_SAFE_LIMIT + 1) begin
+      if (fault === 1'b1 && corner_bus_matches(words)) begin
+        at_defaults = 1;
+        break;
+      end
+      if (!trims_unchanged()) begin
+        fail($sformatf("trim bus changed %0d cycles after the upset, before the default load",
+                       cycle - flip_at));
+        break;
+      end
+      @(posedge clk);
+    end
+    if (!at_defaults)
+      fail($sformatf("no fault with defaults on the bus within %0d cycles of the upset",
+                     RV_SAFE_LIMIT));
+    else
+      $display("[%0d] defaults %0d cycles after the upset", cycle, cycle - flip_at);
+    @(negedge clk);
+    corner_ctrlupd_req[ch] = 1'b0;
+    @(posedge clk);
+    corner_expect_info("poisoned gate word", 3, 0, ch, slot);
+    apb_expect(REG_SP_VALID, 32'h0, 32'h1, "SP_VALID of the active set point");
+    corner_hold("poisoned gate word, fault latched", words, 100);
+    apb_write(REG_CTRL, 32'h0);
+    corner_clear_fault();
+    corner_train(0, 0, 32'h0);
+    dut.u_lockstep_chk.fault_injected = 1'b0;
+  endtask
+
+  // Edge that sampled the last beat of the response to each channel's latest OSC_MSB read
+  bit     rv_osc_watch;
+  int     rv_osc_ahead [NUM_CH];  // responses of the channel still due before that one
+  bit     rv_osc_armed [NUM_CH];
+  longint rv_osc_done  [NUM_CH];
+  int     rv_osc_owed  [NUM_CH];
+
+  always @(posedge clk) begin
+    if (rv_osc_watch && rst_n) begin
+      if (cmd_rsp_valid === 1'b1 && cmd_rsp_last === 1'b1 && int'(cmd_rsp_ch) < NUM_CH) begin
+        int ch;
+        ch = int'(cmd_rsp_ch);
+        if (rv_osc_owed[ch] > 0) rv_osc_owed[ch]--;
+        if (rv_osc_armed[ch]) begin
+          if (rv_osc_ahead[ch] == 0) begin
+            rv_osc_done[ch]  = cycle;
+            rv_osc_armed[ch] = 0;
+          end else rv_osc_ahead[ch]--;
+        end
+      end
+      if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1 && int'(cmd_req_ch) < NUM_CH &&
+          rv_has_response(cmd_req_op)) begin
+        int ch;
+        ch = int'(cmd_req_ch);
+        if (cmd_req_op == CMD_MRR && cmd_req_mr_addr == mrt_addr[MRT_OSC_MSB]) begin
+          rv_osc_ahead[ch] = rv_osc_owed[ch];
+          rv_osc_armed[ch] = 1;
+        end
+        rv_osc_owed[ch]++;
+      end
+    end
+  end
+
+  initial begin
+    rv_osc_watch = 0;
+    foreach (rv_osc_owed[ch]) begin
+      rv_osc_ahead[ch] = 0;
+      rv_osc_armed[ch] = 0;
+      rv_osc_done[ch]  = -1;
+      rv_osc_owed[ch]  = 0;
+    end
+  end
+
+  // A double-bit upset of an active write DQ word one cycle before the write step of its lane
+  // that follows an oscillator read. The training is not scored, because only the bus before
+  // the upset and the defaults after it are compared.
+  task automatic rv_poison_wr_delta();
+    int            ch;
+    int            lane;
+    int            slot;
+    int            latency;
+    bit            ok;
+    bit            at_defaults;
+    longint        start;
+    longint        read_done;
+    longint        flip_at;
+    logic   [15:0] words[NUM_CH][SLOTS];
+    dr_boot_only(1, 8'h84);
+    allowed_ops     = '1;
+    trim_wr_allowed = 1;
+    dfi_first_init(0, $urandom_range(20, 2));
+    trim_wr_allowed = 0;
+    apb_expect(REG_SP_VALID, 32'h1, 32'h1, "SP_VALID after the first init");
+    dr_config(0, 1024, 200);
+    dram.start_drift(150, 0);
+    ch = 0;
+    foreach (rv_osc_owed[c]) rv_osc_owed[c] = 0;
+    rv_osc_watch  = 1;
+    ctrl_track_en = 1;
+    apb_write(REG_CTRL, 32'h2);
+
+    // First measurement of channel 0: edges from its OSC_MSB response to its first write step
+    ok    = 0;
+    start = cycle;
+    rv_osc_done[ch] = -1;
+    while (!ok && cycle - start < 60_000) begin
+      @(posedge clk);
+      if (dut.eng_drv_delta.valid === 1'b1 && dut.eng_drv_delta.gate === 1'b0 &&
+          int'(dut.eng_drv_delta.ch) == ch && rv_osc_done[ch] >= 0) begin
+        latency = int'(cycle - rv_osc_done[ch]);
+        lane    = int'(dut.eng_drv_delta.lane);
+        ok      = 1;
+      end
+    end
+    if (!ok) begin
+      fail("no write step on channel 0 within 60000 cycles of tracking");
+      return;
+    end
+    $display("[%0d] ch %0d lane %0d: write step %0d edges after the OSC_MSB response", cycle, ch,
+             lane, latency);
+    if (latency < 2) begin
+      fail($sformatf("stimulus: write step %0d edges after the response, too soon", latency));
+      return;
+    end
+
+    // Next measurement of channel 0, with the word made uncorrectable one cycle before
+    slot = lane * SLOTS_PER_LANE + SLOT_WR_DQ0 + $urandom_range(7);
+    rv_osc_done[ch] = -1;
+    start = cycle;
+    while (rv_osc_done[ch] < 0 && cycle - start < 60_000) @(posedge clk);
+    if (rv_osc_done[ch] < 0) begin
+      fail("no second oscillator read of channel 0");
+      return;
+    end
+    read_done = rv_osc_done[ch];
+    corner_default_words(0, -1, words);
+    while (cycle < read_done + latency - 2) @(posedge clk);
+    snapshot_trims();
+    #2;
+    dut.u_lockstep_chk.fault_injected = 1'b1;
+    flip_at = cycle;
+    corner_flip_active(ch, slot, corner_two_bit_mask());
+    $display("[%0d] ch %0d slot %0d made uncorrectable one cycle before its write step", cycle, ch,
+             slot);
+    @(posedge clk);
+    @(posedge clk);
+    if (!(dut.eng_drv_delta.valid === 1'b1 && dut.eng_drv_delta.gate === 1'b0 &&
+          int'(dut.eng_drv_delta.ch) == ch && int'(dut.eng_drv_delta.lane) == lane))
+      fail("stimulus: the write step did not reach the driver in the expected cycle");
+    at_defaults = 0;
+    while (cycle - flip_at <= RV_SAFE_LIMIT + 1) begin
+      if (fault === 1'b1 && corner_bus_matches(words)) begin
+        at_defaults = 1;
+        break;
+      end
+      if (!trims_unchanged()) begin
+        fail($sformatf("trim bus changed %0d cycles after the upset, before the default load",
+                       cycle - flip_at));
+        break;
+      end
+      @(posedge clk);
+    end
+    if (!at_defaults)
+      fail($sformatf("no fault with defaults on the bus within %0d cycles of the upset",
+                     RV_SAFE_LIMIT));
+    else
+      $display("[%0d] defaults %0d cycles after the upset", cycle, cycle - flip_at);
+    rv_osc_watch = 0;
+    corner_expect_info("poisoned write DQ word", 3, 0, ch, slot);
+    apb_expect(REG_SP_VALID, 32'h0, 32'h1, "SP_VALID of the active set point");
+    apb_write(REG_CTRL, 32'h0);
+    ctrl_track_en = 0;
+    corner_hold("poisoned write DQ word, fault latched", words, 100);
+  endtask
+
+  // One single-bit flip in each of three active words in the same cycle
+  task automatic rv_sbe_three();
+    int          ch    [3];
+    int          slot  [3];
+    logic [31:0] data;
+    corner_boot(1);
+    corner_train(0, 1, 32'h0);
+    apb_write(REG_SBE_COUNT, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'hFF);
+    apb_expect(REG_SBE_COUNT, 32'h0, 32'hFFFF_FFFF, "SBE_COUNT before the flips");
+    for (int i = 0; i < 3; i++) begin
+      bit again;
+      do begin
+        ch[i]   = $urandom_range(NUM_CH - 1);
+        slot[i] = corner_random_slot(0);
+        again   = 0;
+        for (int j = 0; j < i; j++) if (ch[j] == ch[i] && slot[j] == slot[i]) again = 1;
+      end while (again);
+    end
+    snapshot_trims();
+    @(posedge clk);
+    #2;
+    for (int i = 0; i < 3; i++) begin
+      dut.u_trim_driver.active_cw_q[ch[i]][corner_word(slot[i])] =
+          dut.u_trim_driver.active_cw_q[ch[i]][corner_word(slot[i])] ^ TRIM_CW_W'(1 << $urandom_range(21));
+      $display("[%0d] single-bit flip in active ch %0d slot %0d", cycle, ch[i], slot[i]);
+    end
+    repeat (8) @(posedge clk);
+    if (!trims_unchanged()) fail("trim bus moved on single-bit flips");
+    for (int i = 0; i < 3; i++) begin
+      if (dut.u_trim_driver.active_cw_q[ch[i]][corner_word(slot[i])] !==
+          rv_encode(exp_word[0][ch[i]][slot[i]]))
+        fail($sformatf("active ch %0d slot %0d not corrected in place", ch[i], slot[i]));
+    end
+    apb_expect(REG_SBE_COUNT, 32'h0000_0300, 32'hFFFF_FFFF, "SBE_COUNT after three flips");
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.SBE", longint'(data[5]), 1);
+    check_eq("IRQ_STATUS.FAULT", longint'(data[0]), 0);
+    if (fault !== 1'b0) fail("fault raised by single-bit flips");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // SCRUBBER
+  // ---------------------------------------------------------------------
+  function automatic int rv_walk_cycles(int interval);
+    return NUM_FSP * SLOTS * (interval < 3 ? 3 : interval);
+  endfunction
+
+  // Edge at which the scrub reads one shadow word; -1 when it did not within the limit
+  task automatic rv_wait_scrub_read(int ch, int index, longint limit, output longint at);
+    longint start;
+    start = cycle;
+    at    = -1;
+    while (cycle - start < limit) begin
+      @(posedge clk);
+      if (rv_ram_en[ch] === 1'b1 && rv_ram_we[ch] === 1'b0 && rv_ram_addr[ch] == index &&
+          drv_apb_psel === 1'b0) begin
+        at = cycle;
+        break;
+      end
+    end
+  endtask
+
+  // A single-bit error found by the scrub and written back in the next cycle
+  task automatic rv_scrub_sbe();
+    int            f;
+    int            ch;
+    int            slot;
+    int            interval;
+    longint        read_at;
+    logic   [21:0] cw;
+    logic   [15:0] value;
+    logic   [31:0] data;
+    corner_boot(1);
+    corner_train(0, 1, 32'h0);
+    interval = $urandom_range(12, 1);
+    apb_write(REG_SCRUB_CFG, 32'(interval));
+    f    = $urandom_range(NUM_FSP - 1);
+    ch   = $urandom_range(NUM_CH - 1);
+    slot = $urandom_range(SLOTS - 1);
+    value = (f == 0) ? exp_shadow[0][ch][slot] : reset_word(slot);
+    repeat (20) @(posedge clk);
+    apb_write(REG_SBE_COUNT, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'hFF);
+    fx_flip(FX_STORE_SHADOW, f, ch, slot, fx_flip_mask(1));
+    rv_wait_scrub_read(ch, f * SLOTS + slot, 2 * rv_walk_cycles(interval) + 200, read_at);
+    if (read_at < 0) begin
+      fail($sformatf("scrub never read f %0d ch %0d slot %0d (INTERVAL %0d)", f, ch, slot, interval));
+      return;
+    end
+    @(posedge clk);
+    if (!(rv_ram_en[ch] === 1'b1 && rv_ram_we[ch] === 1'b1 && rv_ram_addr[ch] == f * SLOTS + slot))
+      fail("scrub write-back not in the cycle after its read");
+    else if (rv_ram_wdata[ch] !== rv_encode(value))
+      fail($sformatf("scrub wrote back 0x%06h, clean codeword 0x%06h", rv_ram_wdata[ch],
+                     rv_encode(value)));
+    repeat (4) @(posedge clk);
+    rv_shadow_cw(f, ch, slot, cw);
+    check_eq("shadow codeword after the scrub", longint'(cw), longint'(rv_encode(value)));
+    repeat (rv_walk_cycles(interval) + 50) @(posedge clk);
+    apb_expect(REG_SBE_COUNT, 32'h0000_0001, 32'hFFFF_FFFF, "SBE_COUNT after one scrubbed error");
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.SBE", longint'(data[5]), 1);
+    check_eq("IRQ_STATUS.FAULT", longint'(data[0]), 0);
+    if (slot_defined(slot))
+      apb_expect(shadow_addr(ch, f, slot), {16'h0, value}, 32'hFFFF_FFFF, "scrubbed shadow word");
+  endtask
+
+  // Accesses of one shadow word during the race trials, as cycle and kind (0 read, 1 write)
+  bit     rv_race_on;
+  int     rv_race_ch;
+  int     rv_race_index;
+  longint rv_race_cycle[$];
+  bit     rv_race_write[$];
+
+  always @(posedge clk) begin
+    if (rv_race_on && rv_ram_en[rv_race_ch] === 1'b1 && rv_ram_addr[rv_race_ch] == rv_race_index) begin
+      rv_race_cycle.push_back(cycle);
+      rv_race_write.push_back(rv_ram_we[rv_race_ch] === 1'b1);
+    end
+  end
+
+  initial rv_race_on = 0;
+
+  // APB writes to a word with a single-bit error, landing around the scrub of that word
+  task automatic rv_scrub_race();
+    int            f;
+    int            ch;
+    int            slot;
+    int            index;
+    int            period;
+    int            trials;
+    int            early;
+    int            after;
+    longint        read_at;
+    longint        next_read;
+    logic   [15:0] value;
+    logic   [21:0] cw;
+    corner_boot(1);
+    corner_train(0, 1, 32'h0);
+    apb_write(REG_SCRUB_CFG, 32'd3);
+    apb_gap_max = 0;
+    period = rv_walk_cycles(3);
+    f      = 1 + $urandom_range(NUM_FSP - 2);
+    ch     = $urandom_range(NUM_CH - 1);
+    slot   = corner_random_slot(0);
+    index  = f * SLOTS + slot;
+    trials = 0;
+    rv_race_ch    = ch;
+    rv_race_index = index;
+    early = 0;
+    after = 0;
+    for (int offset = -8; offset <= 6; offset++) begin
+      fx_flip(FX_STORE_SHADOW, f, ch, slot, fx_flip_mask(1));
+      rv_wait_scrub_read(ch, index, 2 * period + 200, read_at);
+      if (read_at < 0) begin
+        fail($sformatf("scrub never read f %0d ch %0d slot %0d", f, ch, slot));
+        return;
+      end
+      repeat (3) @(posedge clk);
+      fx_flip(FX_STORE_SHADOW, f, ch, slot, fx_flip_mask(1));
+      next_read = read_at + period;
+      while (cycle < next_read + offset) @(posedge clk);
+      value = 16'($urandom);
+      rv_race_cycle.delete();
+      rv_race_write.delete();
+      rv_race_on = 1;
+      apb_write(shadow_addr(ch, f, slot), {16'h0, value});
+      repeat (6) @(posedge clk);
+      rv_race_on = 0;
+      begin
+        string  trace;
+        longint scrub_read;
+        longint apb_write_at;
+        scrub_read   = -1;
+        apb_write_at = -1;
+        trace        = "";
+        foreach (rv_race_cycle[i]) begin
+          trace = {trace, $sformatf(" %0s@%0d", rv_race_write[i] ? "W" : "R", rv_race_cycle[i] - next_read)};
+          if (!rv_race_write[i] && scrub_read < 0) scrub_read = rv_race_cycle[i];
+        end
+        foreach (rv_race_cycle[i])
+          if (rv_race_write[i] && rv_race_cycle[i] != scrub_read + 1) apb_write_at = rv_race_cycle[i];
+        if (scrub_read >= 0 && apb_write_at >= 0) begin
+          if (apb_write_at < scrub_read) early++;
+          if (apb_write_at > scrub_read + 1) after++;
+        end
+        $display("offset %0d: accesses relative to the predicted scrub read:%0s", offset, trace);
+      end
+      rv_shadow_cw(f, ch, slot, cw);
+      if (cw !== rv_encode(value))
+        fail($sformatf("offset %0d: shadow codeword 0x%06h after the write of 0x%04h, expected 0x%06h",
+                       offset, cw, value, rv_encode(value)));
+      apb_expect(shadow_addr(ch, f, slot), {16'h0, value}, 32'hFFFF_FFFF, $sformatf(
+                 "offset %0d: shadow word written during the scrub", offset));
+      trials++;
+    end
+    apb_gap_max = 3;
+    if (early == 0 || after == 0)
+      fail($sformatf("stimulus: %0d writes landed before the scrub read and %0d after its write-back, both must occur",
+                     early, after));
+    if (fault !== 1'b0) fail("fault during the scrub race");
+    $display("%0d writes raced the scrub", trials);
+  endtask
+
+  // A double-bit error in a set point that is not active: safe state with the active
+  // set point's defaults, the word repaired
+  task automatic rv_scrub_double();
+    int            f;
+    int            ch;
+    int            slot;
+    int            info_fsp;
+    longint        read_at;
+    bit            at_defaults;
+    logic   [21:0] cw;
+    logic   [15:0] words[NUM_CH][SLOTS];
+    corner_boot(2);
+    corner_train(0, 1, 32'h0);
+    corner_train(1, 0, 32'h0);
+    apb_write(REG_SCRUB_CFG, 32'($urandom_range(6, 1)));
+    f    = 0;
+    ch   = $urandom_range(NUM_CH - 1);
+    slot = corner_random_slot(0);
+    corner_default_words(1, -1, words);
+    dut.u_lockstep_chk.fault_injected = 1'b1;
+    fault_expected = 1;
+    fx_flip(FX_STORE_SHADOW, f, ch, slot, fx_flip_mask(2));
+    rv_wait_scrub_read(ch, f * SLOTS + slot, 2 * rv_walk_cycles(6) + 200, read_at);
+    if (read_at < 0) begin
+      fail("scrub never read the uncorrectable word");
+      return;
+    end
+    at_defaults = 0;
+    while (cycle - read_at <= RV_SAFE_LIMIT) begin
+      if (fault === 1'b1 && corner_bus_matches(words)) begin
+        at_defaults = 1;
+        break;
+      end
+      @(posedge clk);
+    end
+    if (!at_defaults) begin
+      fail($sformatf("no fault with the defaults of active set point 1 within %0d cycles of the scrub read",
+                     RV_SAFE_LIMIT));
+      corner_check_bus("after the scrub found an uncorrectable word", words);
+    end else $display("[%0d] defaults %0d cycles after the scrub read", cycle, cycle - read_at);
+    corner_expect_info("uncorrectable shadow word found by the scrub", 2, f, ch, slot);
+    apb_expect(REG_SP_VALID, 32'h0, 32'h3, "SP_VALID of the active and the failing set point");
+    repeat (10) @(posedge clk);
+    rv_shadow_cw(f, ch, slot, cw);
+    check_eq("shadow codeword after the repair", longint'(cw), longint'(rv_encode(reset_word(slot))));
+    corner_hold("uncorrectable word found by the scrub, fault latched", words, 100);
+    corner_clear_fault();
+    corner_train(1, 0, 32'h0);
+    dut.u_lockstep_chk.fault_injected = 1'b0;
+  endtask
+
+  // The tests run in a process of their own, as the fault tests do
+  string rv_test;
+  event  rv_test_go;
+  event  rv_test_done;
+
+  initial begin
+    forever begin
+      @(rv_test_go);
+      case (rv_test)
+        "owed_stale":      rv_owed_test(0);
+        "owed_give_up":    rv_owed_test(1);
+        "rsp_unowed":      rv_rsp_unowed();
+        "fifo_wr_abort":   rv_fifo_wr_abort();
+        "poison_delta":    rv_poison_delta();
+        "poison_wr_delta": rv_poison_wr_delta();
+        "sbe_three":       rv_sbe_three();
+        "scrub_sbe":       rv_scrub_sbe();
+        "scrub_race":      rv_scrub_race();
+        "scrub_double":    rv_scrub_double();
+        default:           fail($sformatf("unknown review test %s", rv_test));
+      endcase
+      ->rv_test_done;
+    end
+  end
+
   task automatic review_tests(input string name, output bit ran);
-    ran = 1'b1;
-    case (name)
-      default: ran = 1'b0;
-    endcase
+    ran = name inside {"owed_stale", "owed_give_up", "rsp_unowed", "fifo_wr_abort",
+                         "poison_delta", "poison_wr_delta", "sbe_three", "scrub_sbe",
+                         "scrub_race", "scrub_double"};
+    corner_running = ran;
+    if (ran) begin
+      rv_test = name;
+      ->rv_test_go;
+      @(rv_test_done);
+    end
   endtask
