@@ -89,7 +89,9 @@ rsp_unowed            One- and two-beat responses of a channel owed nothing, wit
 fifo_wr_abort         An upset between the two beats of a FIFO_WR of the write DQ
                       step, with the port held closed: the first command after
                       the stop is beat 1 with ``cmd_req_last``, its data kept
-                      from its offer or zero.
+                      from its offer. With ``+OFFER=1`` the stop finds beat 0
+                      still on offer: beat 0 goes first, then the block's own
+                      beat 1 with zero data.
 poison_delta          A double-bit upset of an active gate word one cycle before
                       (``+LEAD=0``: in the cycle of) a granted gate delta on its
                       lane: no trim-bus change before the default load, defaults
