@@ -27,6 +27,27 @@ reported as ``SKIP`` and left out. The data files are merged with
 so the eye search unit testbench and the top level add up on the same source
 lines.
 
+Lines with ``randinit`` start from Verilator's randomized reset, drawn from
+the line's seed (``+verilator+rand+reset+2`` and ``+verilator+seed``). It
+randomizes every variable of the model, testbench and checkers included, so
+the testbench sets its own state at time 0. The initial-edge option of the
+build clocks every flop once at time 0, before ``rst_n`` falls, and the
+testbench therefore keeps the bound checkers off until the reset has reached
+the flops.
+
+The fault-injection tests run in these models as in the simulator. An engine
+upset is a plain write of the flipped value into the flop's variable (the
+table in ``dv/tb/mrw_tb_upset.svh``, written by ``dv/scripts/engine_flops.py``
+from a synthesis netlist of ``mrw_train_engine``), because a forced variable
+gets a second driver in the Verilator build. The checkers inside the upset
+engine are turned off until the clear resets both engines, since an upset
+puts that engine in a state no legal sequence reaches.
+
+Verilator inlines every task at every call site, so the APB transfer and the
+large checks of the fault, corner and drift tests run in server processes
+that the tests post requests to. This keeps the top-level model's C++ to a
+size the compiler can take.
+
 The results are written under ``build/coverage``:
 
 =================== ==========================================================
@@ -62,9 +83,8 @@ Excluded                                          Reason
 ================================================= =====================================================
 ``mrw_ucode_pkg`` (whole file)                    builder functions of the program ROM constant,
                                                   folded at elaboration
-``encode_constant``, ``kind_reset_codewords``     build ``KIND_RESET_CW``, folded at elaboration
-(``mrw_cfg_tables``)
-``slot_table``, ``encode_const``, ``reset_table`` build ``WORD_SLOT`` and ``WORD_RESET_CW``, folded
+``kind_reset_codewords`` (``mrw_cfg_tables``)     builds ``KIND_RESET_CW``, folded at elaboration
+``slot_table``, ``reset_table``                   build ``WORD_SLOT`` and ``WORD_RESET_CW``, folded
 (``mrw_trim_driver``)                             at elaboration
 ``word_index`` (``mrw_trim_driver``)              an ``if`` arm holding only a ``return`` is never
                                                   counted
@@ -183,19 +203,10 @@ Known issues
   (167 MB) was stopped by the kernel when the machine ran out of memory.
   One run of ``make coverage`` took 16 min 45 s on a loaded machine, against
   the 10 min aim. The run above took 7 min 25 s.
-* 11 lines without ``vlt`` fail under Verilator and are left out.
-
-  - ``fault_engine_a``, ``fault_engine_b``, ``fault_store_single`` and
-    ``fault_store_double`` (8 lines) stop at once with "is not built under
-    Verilator", so the testbench leaves them out of Verilator models and their
-    stimulus cannot count towards coverage as things stand.
-  - ``boot_random`` seeds 1 to 3 stop at time zero on a checker assertion
-    (``a_no_trim_write_with_rsp_outstanding`` in ``mrw_train_seq_chk`` for
-    seeds 1 and 3, ``a_repair_after_sweep`` in ``mrw_trim_store_chk`` for
-    seed 2). A possible cause, not confirmed, is that
-    ``+verilator+rand+reset+2`` also randomizes the testbench and checkers.
-
-  We did not check whether these lines pass in the simulator.
+* The fault-injection lines and the ``randinit`` lines of the default build
+  carry ``vlt`` and count towards coverage. Their lines at other parameter
+  sets stay simulator-only, because each parameter set is one more model
+  build.
 * The parameter sets without a ``vlt`` line (for example
   ``-GNUM_CH=4 -GLANES_PER_CH=4``) are not measured. ``--all-builds`` builds
   them too, at about one more model build each.
