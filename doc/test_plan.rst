@@ -107,6 +107,10 @@ scrub_race            APB writes to a word with a single-bit error landing from
                       8 cycles before to 6 cycles after its scrub read: the
                       written value is kept every time, and the trial log shows
                       writes before the read and after the write-back.
+scrub_mirror_race     The same for the driver's mirror writes of gate deltas, with
+                      the request raised from 16 cycles before to 8 cycles after
+                      the predicted scrub read: the mirrored gate and offset
+                      words are kept every time.
 scrub_double          A double-bit error in a shadow word of a set point that is
                       not active: safe state with the active set point's defaults
                       within 64 cycles of the scrub read, cause 2, both valid bits

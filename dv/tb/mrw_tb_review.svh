@@ -832,6 +832,103 @@
     $display("%0d writes raced the scrub", trials);
   endtask
 
+  // Mirror writes of a gate delta to a shadow word with a single-bit error, landing around the
+  // scrub of that word: the mirrored value is kept every time
+  task automatic rv_scrub_mirror_race();
+    int            ch;
+    int            lane;
+    int            slot;
+    int            index;
+    int            period;
+    int            early;
+    int            after;
+    bit            late;
+    bit            ok;
+    longint        at;
+    longint        read_at;
+    longint        next_read;
+    trim_delta_t   delta;
+    logic   [15:0] gate;
+    logic   [15:0] offset_word;
+    logic   [21:0] cw;
+    corner_boot(1);
+    corner_train(0, 1, 32'h0);
+    apb_write(REG_SCRUB_CFG, 32'd3);
+    apb_write(REG_CTRL, 32'h4);
+    corner_drive_on = 1;
+    period        = rv_walk_cycles(3);
+    ch            = $urandom_range(NUM_CH - 1);
+    lane          = $urandom_range(L - 1);
+    slot          = lane * SLOTS_PER_LANE + SLOT_GATE;
+    index         = slot;
+    gate          = exp_word[0][ch][slot];
+    offset_word   = exp_word[0][ch][lane*SLOTS_PER_LANE+SLOT_GATE_OFS];
+    rv_race_ch    = ch;
+    rv_race_index = index;
+    early         = 0;
+    after         = 0;
+    for (int offset = -16; offset <= 8; offset += 2) begin
+      late = $urandom_range(1);
+      corner_gate_pending(ch, lane, late, ok);
+      if (!ok) return;
+      fx_flip(FX_STORE_SHADOW, 0, ch, slot, fx_flip_mask(1));
+      rv_wait_scrub_read(ch, index, 2 * period + 200, read_at);
+      if (read_at < 0) begin
+        fail($sformatf("scrub never read ch %0d slot %0d", ch, slot));
+        return;
+      end
+      repeat (3) @(posedge clk);
+      fx_flip(FX_STORE_SHADOW, 0, ch, slot, fx_flip_mask(1));
+      next_read = read_at + period;
+      while (cycle < next_read + offset) @(posedge clk);
+      rv_race_cycle.delete();
+      rv_race_write.delete();
+      rv_race_on = 1;
+      corner_window_delta(ch, delta, at, ok);
+      corner_window_close(ch);
+      if (!ok) return;
+      gate        = corner_gate_moved(gate, late ? 4'sd1 : -4'sd1);
+      offset_word = offset_word + (late ? 16'd1 : 16'hFFFF);
+      while (cycle < next_read + 12) @(posedge clk);
+      repeat (8) @(posedge clk);
+      rv_race_on = 0;
+      begin
+        string  trace;
+        longint scrub_read;
+        longint mirror_at;
+        scrub_read = -1;
+        mirror_at  = -1;
+        trace      = "";
+        foreach (rv_race_cycle[i]) begin
+          trace = {trace, $sformatf(" %0s@%0d", rv_race_write[i] ? "W" : "R", rv_race_cycle[i] - next_read)};
+          if (!rv_race_write[i] && scrub_read < 0) scrub_read = rv_race_cycle[i];
+        end
+        foreach (rv_race_cycle[i])
+          if (rv_race_write[i] && rv_race_cycle[i] != scrub_read + 1) mirror_at = rv_race_cycle[i];
+        if (scrub_read >= 0 && mirror_at >= 0) begin
+          if (mirror_at < scrub_read) early++;
+          if (mirror_at > scrub_read + 1) after++;
+        end
+        $display("request offset %0d: accesses relative to the predicted scrub read:%0s", offset,
+                 trace);
+      end
+      rv_shadow_cw(0, ch, slot, cw);
+      if (cw !== rv_encode(gate))
+        fail($sformatf("request offset %0d: shadow gate codeword 0x%06h, mirrored 0x%04h expected 0x%06h",
+                       offset, cw, gate, rv_encode(gate)));
+      rv_shadow_cw(0, ch, lane * SLOTS_PER_LANE + SLOT_GATE_OFS, cw);
+      if (cw !== rv_encode(offset_word))
+        fail($sformatf("request offset %0d: shadow gate offset codeword 0x%06h, expected 0x%06h",
+                       offset, cw, rv_encode(offset_word)));
+      repeat (70) @(posedge clk);
+    end
+    if (early == 0 || after == 0)
+      fail($sformatf("stimulus: %0d mirror writes landed before the scrub read and %0d after its write-back, both must occur",
+                     early, after));
+    apb_write(REG_CTRL, 32'h0);
+    if (fault !== 1'b0) fail("fault during the mirror race");
+  endtask
+
   // A double-bit error in a set point that is not active: safe state with the active
   // set point's defaults, the word repaired
   task automatic rv_scrub_double();
@@ -901,6 +998,7 @@
         "sbe_three":       rv_sbe_three();
         "scrub_sbe":       rv_scrub_sbe();
         "scrub_race":      rv_scrub_race();
+        "scrub_mirror_race": rv_scrub_mirror_race();
         "scrub_double":    rv_scrub_double();
         default:           fail($sformatf("unknown review test %s", rv_test));
       endcase
@@ -911,7 +1009,7 @@
   task automatic review_tests(input string name, output bit ran);
     ran = name inside {"owed_stale", "owed_give_up", "rsp_unowed", "fifo_wr_abort",
                          "poison_delta", "poison_wr_delta", "sbe_three", "scrub_sbe",
-                         "scrub_race", "scrub_double"};
+                         "scrub_race", "scrub_mirror_race", "scrub_double"};
     corner_running = ran;
     if (ran) begin
       rv_test = name;
