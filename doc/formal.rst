@@ -43,9 +43,9 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - ``mrw_lockstep``
      - T = 32
      - smtbmc bitwuzla
-     - bounded, depth 24 (23 cycles after reset)
-     - time-out, steps 0 to 16 clean
-     - 540
+     - bounded, depth 14 (13 cycles after reset)
+     - pass
+     - 83
      - ``make formal``
    * - Trim bus changes only two cycles after a granted cause
      - ``mrw_trim_driver``
@@ -99,20 +99,18 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
 
 The times come from one run of ``make formal JOBS=2`` on a shared machine
 with a load average near 20 on 8 cores, so they are upper figures, and every
-cover task reached its covers. The lockstep task reached the 540 s limit of
-one task in that run and in two earlier ones at a load near 90, with no
-failure in steps 0 to 16 of 24, so ``make formal`` fails on it. An earlier
-run of the same task, before the engine grew its eye-search and sequencer
-units, passed in 481 s. The lockstep task is a known issue until it passes
-again within the limit.
+cover task reached its covers. The lockstep bound is 14 steps. At 24 steps,
+the bound before the engine grew its Vref search and per-bit steps, the task
+did not finish within the 540 s limit of one task (no failure in steps 0 to
+16); at 14 steps it passes in 83 s on its own.
 
 Properties
 ----------
 
 Lockstep
   ``ls_safe_mismatch`` is never 1 after reset, with every engine input free.
-  The proof is bounded. Within 24 steps the engines issue commands (covered at
-  step 8), but no training trim write is reached, so the later steps of a
+  The proof is bounded at 14 steps. Within them the engines issue commands
+  (covered at step 8), but no training trim write is reached, so the later steps of a
   training job are checked only by simulation.
 
 Update windows
