@@ -221,18 +221,20 @@ compared with the true centres of the C channel routine. A channel counts
 as a hit when every trained delay is within 2 taps, and the target is 95%.
 Misses are listed by channel seed in ``centering.txt``. It is kept out of
 ``make test`` because the runs do not fit in that target's time: one
-training of the default build simulates about 200,000 to 340,000 cycles in
-about 15 s of processor time, so the 100 runs alone take about 25 minutes of
+training of the default build simulates about 180,000 to 390,000 cycles in
+15 s or more of processor time, so the 100 runs alone take about 25 minutes of
 processor time.
 
-So far the statistic has been run only without the oscillator step
-(``make centering CENTERING_FLAGS="--plusargs +STEPS=7f"``): 200 of 200
-channels were within 2 taps, with a worst error of 2 taps on 42 channels.
-The same runs took 160,527 to 335,642 DFI cycles per training (median
-255,517). With every step, ``train_time`` (``make test``) measured 210,280
-DFI cycles for seed 1 (P = 1), and the default-build ``train_full`` runs took
-205,479, 210,604 and 311,379 cycles for P of 1, 3 and 7, against the limit of
-600,000.
+``make centering`` with every step gave 199 of 200 channels within 2 taps
+(99.5%, target 95%). The one miss, channel seed 100009, has its lane 1 write
+leveling result 127 taps late, at the next clock period's transition. The
+model, given the same results, chose the same word, so the search followed
+the specification's rule for runs. The feedback is periodic, and with P = 1
+jitter at the run edges can give the second high run more coarse points than
+the first. Worst errors of the other channels were
+2 taps on 45 channels, 1 tap or less on the rest. The 100 runs took 178,300
+to 385,448 DFI cycles per training (median 263,328) against the limit of
+600,000, and ``train_time`` (``make test``) measured 210,280 cycles for seed 1.
 
 The main cases also run without the oscillator step (``+STEPS=7f``) and
 with the 1D steps only (``+STEPS=2f``), so a failure can be placed in a step.
