@@ -946,37 +946,85 @@
     $display("dram_geometry: %0d windows compared", checked);
   endtask
 
-  task automatic train_tests(input string name, output bit ran);
+  // The tests run in processes of their own, so the simulator's build splits them out of
+  // the test-control process
+  string train_test;
+  event  train_go_steps;
+  event  train_go_cases;
+  event  train_go_other;
+  event  train_test_done;
+
+  function automatic int train_steps_arg();
     int steps;
-    ran = 1'b1;
     if (!$value$plusargs("STEPS=%h", steps)) steps = 8'hFF;
-    case (name)
-      "train_full": test_train_steps(steps, 1);
-      "train_ca": test_train_steps(8'h01, 1);
-      "train_wl": test_train_steps(8'h02, 1);
-      "train_gate": test_train_steps(8'h04, 1);
-      "train_rd_dq": test_train_steps(8'h08, 1);
-      "train_rd_2d": test_train_steps(8'h10, 1);
-      "train_wr_dq": test_train_steps(8'h20, 1);
-      "train_wr_2d": test_train_steps(8'h40, 1);
-      "train_osc": test_train_steps(8'h80, 0);
-      "train_skip": begin
-        int skip;
-        skip = $urandom_range(7);
-        void'($value$plusargs("SKIP=%d", skip));
-        $display("step %0d disabled", skip);
-        test_train_steps(steps & ~(1 << skip), 1);
-      end
-      "train_straddle": test_train_corner(0);
-      "train_narrow": test_train_corner(1);
-      "train_no_eye": test_train_corner(2);
-      "train_stall": test_train_stall(steps);
-      "train_switch": test_train_switch(steps);
-      "train_restore": test_train_restore(steps);
-      "train_time": test_train_time();
-      "train_centring": test_train_centring(steps);
-      "dram_geometry": test_dram_geometry();
-      "drift_residual": test_drift_residual(steps);
-      default: ran = 1'b0;
-    endcase
+    return steps;
+  endfunction
+
+  initial begin
+    forever begin
+      @(train_go_steps);
+      case (train_test)
+        "train_full": test_train_steps(train_steps_arg(), 1);
+        "train_ca": test_train_steps(8'h01, 1);
+        "train_wl": test_train_steps(8'h02, 1);
+        "train_gate": test_train_steps(8'h04, 1);
+        "train_rd_dq": test_train_steps(8'h08, 1);
+        "train_rd_2d": test_train_steps(8'h10, 1);
+        "train_wr_dq": test_train_steps(8'h20, 1);
+        "train_wr_2d": test_train_steps(8'h40, 1);
+        "train_osc": test_train_steps(8'h80, 0);
+        "train_skip": begin
+          int skip;
+          skip = $urandom_range(7);
+          void'($value$plusargs("SKIP=%d", skip));
+          $display("step %0d disabled", skip);
+          test_train_steps(train_steps_arg() & ~(1 << skip), 1);
+        end
+        "train_time": test_train_time();
+        default: test_train_centring(train_steps_arg());
+      endcase
+      ->train_test_done;
+    end
+  end
+
+  initial begin
+    forever begin
+      @(train_go_cases);
+      case (train_test)
+        "train_straddle": test_train_corner(0);
+        "train_narrow": test_train_corner(1);
+        "train_no_eye": test_train_corner(2);
+        "train_stall": test_train_stall(train_steps_arg());
+        "train_switch": test_train_switch(train_steps_arg());
+        default: test_train_restore(train_steps_arg());
+      endcase
+      ->train_test_done;
+    end
+  end
+
+  initial begin
+    forever begin
+      @(train_go_other);
+      case (train_test)
+        "dram_geometry": test_dram_geometry();
+        default: test_drift_residual(train_steps_arg());
+      endcase
+      ->train_test_done;
+    end
+  end
+
+  task automatic train_tests(input string name, output bit ran);
+    ran = 1'b1;
+    train_test = name;
+    if (name inside {"train_full", "train_ca", "train_wl", "train_gate", "train_rd_dq",
+                     "train_rd_2d", "train_wr_dq", "train_wr_2d", "train_osc", "train_skip",
+                     "train_time", "train_centring"})
+      ->train_go_steps;
+    else if (name inside {"train_straddle", "train_narrow", "train_no_eye", "train_stall",
+                          "train_switch", "train_restore"})
+      ->train_go_cases;
+    else if (name inside {"dram_geometry", "drift_residual"})
+      ->train_go_other;
+    else ran = 1'b0;
+    if (ran) @(train_test_done);
   endtask
