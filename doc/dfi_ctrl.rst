@@ -4,9 +4,9 @@ DFI control unit
 The DFI control unit (``mrw_dfi_ctrl``) owns the active set point, runs the
 init and frequency-change handshake, picks the job for each handshake and
 opens the per-channel update windows. Every output is a flop or a decode of
-the handshake state register, except the window grant, which is the AND of a
-registered request or acknowledge with the controller's input in the same
-cycle. Cycle numbers below count rising clock edges, and "cycle t" is the
+the handshake state register, except the window grant and
+``dfi_ctrlupd_ack``, which are the AND of a registered request or
+acknowledge with the controller's input in the same cycle. Cycle numbers below count rising clock edges, and "cycle t" is the
 cycle in which an input is sampled high.
 
 Ports
@@ -292,9 +292,10 @@ allowed, unless the channel has already taken this request. Once raised it
 falls in the cycle after ``dfi_ctrlupd_req``, ``eng_dfi_step_pending`` or
 ``allowed`` is seen low, or after it has been high for
 ``max(TCTRLUPD_MAX, 1)`` cycles. Every fall marks the request as taken, and
-the mark clears when ``dfi_ctrlupd_req`` is seen low. The controller must
-hold its request while the acknowledge is high. If it drops it early the
-window closes at once and the acknowledge follows one cycle later.
+the mark clears when ``dfi_ctrlupd_req`` is seen low. The port is the
+acknowledge flop ANDed with ``dfi_ctrlupd_req``, so a controller that drops
+its request early closes the window and sees the acknowledge low in the
+same cycle. The flop itself falls one cycle later.
 
 Checks
 ------

@@ -616,9 +616,10 @@ next measurement. A request withdrawn at a handshake or a fault sets
 nothing.
 
 ``dfi_ctrlupd_ack`` is raised only while that channel has a step pending,
-and is dropped after the step has been applied, when ``dfi_ctrlupd_req``
-falls, or after ``max(TCTRLUPD_MAX, 1)`` cycles, whichever is first. One
-request is acknowledged at most once. A controller that drops
+and is dropped after the step has been applied or after
+``max(TCTRLUPD_MAX, 1)`` cycles, whichever is first. It is never high in a
+cycle in which ``dfi_ctrlupd_req`` is low. One request is acknowledged at
+most once. A controller that drops
 ``dfi_phyupd_ack`` or ``dfi_ctrlupd_req`` while the window is open ends the
 window at once. No lane operation happens in a cycle in which the window is
 closed, so the operations already applied stay and the rest stays pending.

@@ -217,11 +217,10 @@ module mrw_dfi_chk
     ))
     else $error("ctrlupd_ack of channel %0d raised without a request and a pending step", ch);
 
-    // A controller that drops the request under ack sees the ack fall in the next cycle.
     a_ctrlupd_ack_with_req :
     assert property (@(posedge clk) disable iff (!rst_n_sync)
-        dfi_ctrlupd_ack[ch] && !dfi_ctrlupd_req[ch] |=> !dfi_ctrlupd_ack[ch])
-    else $error("ctrlupd_ack of channel %0d outlived ctrlupd_req", ch);
+        dfi_ctrlupd_ack[ch] |-> dfi_ctrlupd_req[ch])
+    else $error("ctrlupd_ack of channel %0d high without ctrlupd_req", ch);
 
     a_ctrlupd_max :
     assert property (@(posedge clk) disable iff (!rst_n_sync)
