@@ -1180,10 +1180,10 @@ module mrw_tb
 
   initial begin
     // With its initial-edge option the Verilator build clocks every flop once at time 0, on
-    // the random start state and before rst_n falls, so the bound checkers stay off until the
-    // reset is in.
+    // the random start state. rst_n is low from time 0, so the device model takes its reset
+    // branch there, and the bound checkers stay off until the reset has reached the flops.
     $assertoff(0, dut);
-    rst_n              = 1'b1;
+    rst_n              = 1'b0;
     apb_psel           = 1'b0;
     apb_penable        = 1'b0;
     apb_pwrite         = 1'b0;
