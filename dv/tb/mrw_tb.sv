@@ -1242,7 +1242,7 @@ module mrw_tb
     mrw_model_build(NUM_CH, L, T, NUM_FSP);
     mrw_model_reg_reset();
 
-    // Falling edge before the first clock, so a random start state is reset at once
+    // Reset held from time 0, checkers on once it has reached the flops
     #1;
     rst_n = 1'b0;
     #1;
