@@ -37,7 +37,8 @@ The sequencer is split in four modules:
   and the trim-write register, and runs every probe (trim writes, settle,
   passes, results);
 * ``mrw_seq_units`` holds the word read at the step start for every unit,
-  the Vref word of every group, a scratch word and the oscillator count;
+  the Vref word of every group, a scratch word and the oscillator count, and
+  selects the slot and word of every write-back;
 * ``mrw_seq_osc_fix`` checks and converts the count of the closing pass and
   moves the write DQ words by the result.
 

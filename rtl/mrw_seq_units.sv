@@ -1,4 +1,4 @@
-// Per-unit defaults, per-group Vref defaults, scratch word and oscillator count of the sequencer.
+// Per-unit defaults, scratch word and count of the sequencer, and the word of each write-back.
 module mrw_seq_units
   import mrw_pkg::*;
   import mrw_ucode_pkg::*;
@@ -28,7 +28,26 @@ module mrw_seq_units
     output trim_data_t [LANES_PER_CH-1:0] units_seq_vref_dflt,
     output trim_data_t                    units_seq_scratch,
     output logic       [            14:0] units_seq_count,
-    output logic       [            15:0] units_seq_signature
+
+    // WRITE-BACK WALK
+    input  logic       [   NUM_UNITS-1:0]      seq_units_walk_left,
+    input  uc_walk_e                           seq_units_walk_kind,
+    input  uc_units_e                          seq_units_walk_set,
+    input  logic       [             4:0]      seq_units_walk_offset,
+    input  logic                               seq_units_walk_edge,    // left edge, not centre
+    input  logic       [   NUM_UNITS-1:0]      eye_seq_found,
+    input  delay_t     [   NUM_UNITS-1:0]      eye_seq_center,
+    input  delay_t     [   NUM_UNITS-1:0]      eye_seq_left,
+    input  logic       [LANES_PER_CH-1:0]      vref_seq_found,
+    input  logic       [LANES_PER_CH-1:0][6:0] vref_seq_code,
+    input  delay_t                             fix_seq_word,
+    output logic       [   NUM_UNITS-1:0]      units_seq_walk_next,
+    output logic       [      SLOT_W-1:0]      units_seq_walk_slot,
+    output trim_data_t                         units_seq_walk_data,
+    output logic                               units_seq_walk_miss,    // unit or group not found
+    output delay_t                             units_seq_fix_from,
+
+    output logic [15:0] units_seq_signature
 );
 
   trim_data_t [NUM_UNITS-1:0] dflt_q;
@@ -91,6 +110,52 @@ module mrw_seq_units
       end
     end
   end
+
+  // LOWEST UNIT LEFT IN A WALK AND ITS WORD
+  logic [UNIT_IDX_W-1:0] walk_unit;
+  logic walk_vref;
+
+  assign walk_vref = (seq_units_walk_kind inside {WALK_VREF_POINT, WALK_VREF});
+
+  always_comb begin
+    walk_unit = '0;
+    for (int unit = NUM_UNITS - 1; unit >= 0; unit--) begin
+      if (seq_units_walk_left[unit]) begin
+        walk_unit = UNIT_IDX_W'(unit);
+      end
+    end
+    units_seq_walk_next = seq_units_walk_left & ~(NUM_UNITS'(1) << walk_unit);
+
+    units_seq_walk_data = dflt_q[walk_unit];
+    units_seq_walk_miss = 1'b0;
+    for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+      if (walk_vref && (walk_unit == UNIT_IDX_W'(lane))) begin
+        if ((seq_units_walk_kind == WALK_VREF_POINT) || vref_seq_found[lane]) begin
+          units_seq_walk_data = TRIM_DATA_W'(vref_seq_code[lane]);
+        end else begin
+          units_seq_walk_data = TRIM_DATA_W'(vref_dflt_q[lane][6:0]);
+          units_seq_walk_miss = 1'b1;
+        end
+      end
+    end
+    if (seq_units_walk_kind == WALK_FIX) begin
+      units_seq_walk_data = fix_seq_word;
+    end
+    if (seq_units_walk_kind == WALK_EYE) begin
+      if (eye_seq_found[walk_unit]) begin
+        units_seq_walk_data = seq_units_walk_edge ? eye_seq_left[walk_unit] :
+                                                    eye_seq_center[walk_unit];
+      end else begin
+        units_seq_walk_miss = 1'b1;
+      end
+    end
+  end
+
+  // Lane Vref words for the Vref walks, the instruction's units otherwise
+  assign units_seq_walk_slot = unit_slot(
+      walk_vref ? UNITS_LANES : seq_units_walk_set, 5'(walk_unit), seq_units_walk_offset
+  );
+  assign units_seq_fix_from = dflt_q[walk_unit];
 
   assign units_seq_dflt = dflt_q;
   assign units_seq_vref_dflt = vref_dflt_q;

@@ -196,7 +196,6 @@ module mrw_train_seq
   logic       [             7:0] mrw_opcode;
   logic       [  UNIT_CNT_W-1:0] inst_unit_count;
   logic       [   NUM_UNITS-1:0] inst_unit_mask;
-  logic       [  UNIT_IDX_W-1:0] walk_unit;
   logic       [   NUM_UNITS-1:0] walk_left_next;
   trim_data_t                    walk_data;
   logic                          walk_miss;
@@ -226,6 +225,8 @@ module mrw_train_seq
   delay_t                        fix_word;
   logic       [            15:0] fix_signature;
   logic       [      SLOT_W-1:0] walk_slot;
+  uc_walk_e                      walk_kind;
+  delay_t                        fix_from;
 
   assign inst = UCODE_ROM[ctrl_q.pc];
   assign step_over = ctrl_q.step_active &&
@@ -264,46 +265,15 @@ module mrw_train_seq
     endcase
   end
 
-  // LOWEST UNIT LEFT IN A WALK AND ITS WORD
+  // WORD OF THE WALK
   always_comb begin
-    walk_unit = '0;
-    for (int unit = NUM_UNITS - 1; unit >= 0; unit--) begin
-      if (ctrl_q.walk_left[unit]) begin
-        walk_unit = UNIT_IDX_W'(unit);
-      end
-    end
-    walk_left_next = ctrl_q.walk_left & ~(NUM_UNITS'(1) << walk_unit);
-
-    walk_data = unit_dflt[walk_unit];
-    walk_miss = 1'b0;
-    for (int lane = 0; lane < LANES_PER_CH; lane++) begin
-      if ((inst.op inside {OP_VREF_TWR, OP_VREF_WB}) && walk_unit == UNIT_IDX_W'(lane)) begin
-        if (inst.op == OP_VREF_TWR || vref_seq_found[lane]) begin
-          walk_data = TRIM_DATA_W'(vref_seq_code[lane]);
-        end else begin
-          walk_data = TRIM_DATA_W'(vref_dflt[lane][6:0]);
-          walk_miss = 1'b1;
-        end
-      end
-    end
-    if (inst.op == OP_FIX_WB) begin
-      walk_data = fix_word;
-    end
-    if (inst.op == OP_EYE_WB) begin
-      if (eye_seq_found[walk_unit]) begin
-        walk_data = inst.left_edge ? eye_seq_left[walk_unit] : eye_seq_center[walk_unit];
-      end else begin
-        walk_miss = 1'b1;
-      end
-    end
+    unique case (inst.op)
+      OP_VREF_TWR: walk_kind = WALK_VREF_POINT;
+      OP_VREF_WB:  walk_kind = WALK_VREF;
+      OP_FIX_WB:   walk_kind = WALK_FIX;
+      default:     walk_kind = WALK_EYE;
+    endcase
   end
-
-  // Lane Vref words for the Vref walks, the instruction's units otherwise
-  assign walk_slot = unit_slot(
-      (inst.op inside {OP_VREF_TWR, OP_VREF_WB}) ? UNITS_LANES : inst.unit_set,
-      5'(walk_unit),
-      inst.offset
-  );
 
   // SEQUENCER
   always_comb begin
@@ -826,6 +796,22 @@ module mrw_train_seq
       .units_seq_vref_dflt   (vref_dflt),
       .units_seq_scratch     (scratch),
       .units_seq_count       (osc_count),
+      .seq_units_walk_left   (ctrl_q.walk_left),
+      .seq_units_walk_kind   (walk_kind),
+      .seq_units_walk_set    (inst.unit_set),
+      .seq_units_walk_offset (inst.offset),
+      .seq_units_walk_edge   (inst.left_edge),
+      .eye_seq_found         (eye_seq_found),
+      .eye_seq_center        (eye_seq_center),
+      .eye_seq_left          (eye_seq_left),
+      .vref_seq_found        (vref_seq_found),
+      .vref_seq_code         (vref_seq_code),
+      .fix_seq_word          (fix_word),
+      .units_seq_walk_next   (walk_left_next),
+      .units_seq_walk_slot   (walk_slot),
+      .units_seq_walk_data   (walk_data),
+      .units_seq_walk_miss   (walk_miss),
+      .units_seq_fix_from    (fix_from),
       .units_seq_signature   (units_signature)
   );
 
@@ -844,7 +830,7 @@ module mrw_train_seq
       .seq_fix_window   (regs_eng_cfg.osc_window),
       .fix_seq_done     (fix_done),
       .fix_seq_apply    (fix_apply),
-      .seq_fix_word     (unit_dflt[walk_unit]),
+      .seq_fix_word     (fix_from),
       .fix_seq_word     (fix_word),
       .fix_seq_signature(fix_signature)
   );

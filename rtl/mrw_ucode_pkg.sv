@@ -57,6 +57,14 @@ package mrw_ucode_pkg;
     UNITS_BITS  = 2'd2   // unit u is DQ u, bit u % 8 of lane u / 8
   } uc_units_e;
 
+  // Word of each unit in a write-back walk
+  typedef enum logic [1:0] {
+    WALK_EYE        = 2'd0,  // centre or left edge, or the unit's default
+    WALK_VREF_POINT = 2'd1,  // receiver Vref code of a grid point
+    WALK_VREF       = 2'd2,  // chosen Vref code, or the group's default code
+    WALK_FIX        = 2'd3   // write DQ word moved by the oscillator correction
+  } uc_walk_e;
+
   // Where a trim read lands
   typedef enum logic [1:0] {
     DST_UNIT    = 2'd0,   // default of a unit
