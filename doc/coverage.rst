@@ -31,9 +31,10 @@ Lines with ``randinit`` start from Verilator's randomized reset, drawn from
 the line's seed (``+verilator+rand+reset+2`` and ``+verilator+seed``). It
 randomizes every variable of the model, testbench and checkers included, so
 the testbench sets its own state at time 0. The initial-edge option of the
-build clocks every flop once at time 0, before ``rst_n`` falls, and the
-testbench therefore keeps the bound checkers off until the reset has reached
-the flops.
+build clocks every flop once at time 0, on that random state. The testbench
+therefore holds ``rst_n`` low from time 0, so the device model takes its
+reset branch at that edge, and keeps the bound checkers off until the reset
+has reached the flops.
 
 The fault-injection tests run in these models as in the simulator. An engine
 upset is a plain write of the flipped value into the flop's variable (the
