@@ -133,9 +133,10 @@ because a controller may hold start until complete. After any handshake a new on
 Busy and training flags. ``dfi_eng_hs_busy`` and ``dfi_regs_hs_busy`` are high
 in every state other than ``BOOT`` and ``IDLE``, that is from the cycle after
 start is seen until the cycle ``dfi_init_complete`` rises.
-``dfi_drv_train_open`` and ``dfi_regs_training`` are high from the cycle of
-the TRAIN ``dfi_eng_job_start`` pulse to the cycle of ``eng_dfi_job_done`` or
-the abort.
+``dfi_drv_train_open`` is high from the cycle of the TRAIN or RESTORE
+``dfi_eng_job_start`` pulse to the cycle of ``eng_dfi_job_done`` or the abort,
+because the closing pass of a restore writes trims too. ``dfi_regs_training``
+is the same flag for TRAIN jobs only.
 
 Recovery timeout. When ``rec_dfi_done`` comes with ``rec_dfi_timeout``, and
 no ``dfi_regs_job_end`` was pulsed earlier in the handshake, we pulse

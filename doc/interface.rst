@@ -591,7 +591,8 @@ A channel's window is open while ``dfi_phyupd_req`` and ``dfi_phyupd_ack``
 are both high, or ``dfi_ctrlupd_req`` and ``dfi_ctrlupd_ack`` are both high.
 Active trims change only:
 
-* by training writes, while a training job runs;
+* by training writes, while a training or restore job runs (the restore job
+  writes only in its closing pass);
 * by a bulk or default load, inside a handshake;
 * by a drift or gate step, inside an open window of that channel;
 * by the default load at safe-state entry, at any time.
@@ -1054,7 +1055,7 @@ Trim-write order
 
 The testbench checks the sequence of training trim writes. A channel-wide
 write sets the kind in every lane of the channel, and a word write sets one
-word. Writes happen only while a training job runs, and each lands in the
+word. Writes happen only while a training or restore job runs, and each lands in the
 active bank in the cycle after it is issued.
 
 Safe state

@@ -332,7 +332,7 @@ module mrw_dfi_ctrl
       end
 
       HS_JOB: begin
-        train_open_d = (job_q == JOB_TRAIN);
+        train_open_d = (job_q == JOB_TRAIN) || (job_q == JOB_RESTORE);
         if (job_abort) begin
           train_open_d = 1'b0;
           recover_d    = 1'b1;
@@ -628,7 +628,7 @@ module mrw_dfi_ctrl
   assign dfi_regs_active_fsp = active_fsp_q;
   assign dfi_regs_hs_busy = hs_busy;
   assign dfi_regs_hs_fsp = hs_target_q[FSP_W-1:0];
-  assign dfi_regs_training = train_open_q;
+  assign dfi_regs_training = train_open_q && (job_q == JOB_TRAIN);
   assign dfi_regs_complete = complete_q;
   assign dfi_regs_job_end = job_end_q;
   assign dfi_regs_job_status = job_status_q;
