@@ -28,7 +28,7 @@ HEADER = [
 # without a testbench of their own are reached through the top-level tests that
 # exercise them most.
 UNIT_TESTS = {
-    "mrw_rst_sync": ["reset_traffic mrw_tb 1", "boot_random mrw_tb 1 randinit"],
+    "mrw_rst_sync": ["reset_traffic mrw_tb 1", "boot_random mrw_tb 1 randinit vlt"],
     "mrw_secded_enc": ["secded_smoke mrw_secded_tb 1 vlt", "reg_access mrw_tb 1 vlt"],
     "mrw_secded_dec": ["secded_smoke mrw_secded_tb 1 vlt", "reg_access mrw_tb 1 vlt"],
     "mrw_ram_sp": ["reg_access mrw_tb 1 vlt", "gate_train mrw_tb 1"],
@@ -38,16 +38,51 @@ UNIT_TESTS = {
     "mrw_trim_driver": ["gate_train mrw_tb 1", "freq_change mrw_tb 1"],
     "mrw_recovery": ["gate_train mrw_tb 1", "reset_traffic mrw_tb 1", "freq_change mrw_tb 1"],
     "mrw_dfi_ctrl": ["freq_change mrw_tb 1", "reset_traffic mrw_tb 1"],
-    "mrw_safe_state": ["boot_random mrw_tb 1 randinit", "freq_change mrw_tb 1"],
+    "mrw_safe_state": ["boot_random mrw_tb 1 randinit vlt", "freq_change mrw_tb 1"],
     "mrw_pattern": ["gate_train mrw_tb 1", "freq_change mrw_tb 1"],
     "mrw_eye_search": ["eye_basic mrw_eye_tb 1 vlt", "eye_random mrw_eye_tb 11",
                        "eye_edges mrw_eye_tb 8 vlt"],
     "mrw_train_seq": ["gate_train mrw_tb 1", "freq_change mrw_tb 1"],
     "mrw_drift_track": ["gate_train mrw_tb 1", "freq_change mrw_tb 1"],
     "mrw_train_engine": ["gate_train mrw_tb 1", "freq_change mrw_tb 1"],
-    "mrw_lockstep": ["boot_random mrw_tb 1 randinit", "gate_train mrw_tb 1"],
+    "mrw_lockstep": ["boot_random mrw_tb 1 randinit vlt", "gate_train mrw_tb 1"],
     "mrw_top": ["gate_train mrw_tb 1", "freq_change mrw_tb 1", "reg_access mrw_tb 1 vlt"],
+    "mrw_fsp_regs": ["reg_access mrw_tb 1 vlt", "train_full mrw_tb 30 +STEPS=7f -GNUM_CH=1 "
+                     "-GLANES_PER_CH=1 -GTAPS_PER_UI=32 -GNUM_FSP=2"],
+    "mrw_eye_ctrl": ["eye_basic mrw_eye_tb 1 vlt", "eye_rescan_random mrw_eye_tb 32",
+                     "eye_recenter mrw_eye_tb 61 vlt", "vref_grid mrw_eye_tb 41 vlt"],
+    "mrw_eye_units": ["eye_basic mrw_eye_tb 1 vlt", "eye_rescan_random mrw_eye_tb 32",
+                      "eye_recenter mrw_eye_tb 61 vlt", "vref_grid mrw_eye_tb 41 vlt"],
+    "mrw_vref_search": ["vref_grid mrw_eye_tb 41 vlt", "vref_repeat mrw_eye_tb 44",
+                        "vref_fine mrw_eye_tb 46 vlt", "vref_ties mrw_eye_tb 47",
+                        "vref_clamp mrw_eye_tb 48", "vref_one_group mrw_eye_tb 49"],
+    "mrw_seq_issue": ["train_wr_dq mrw_tb 1 +PATTERN=0 vlt", "train_ca mrw_tb 1 vlt",
+                      "train_rd_2d mrw_tb 1", "train_osc mrw_tb 1 vlt"],
+    "mrw_seq_units": ["train_wr_dq mrw_tb 1 +PATTERN=0 vlt", "train_wl mrw_tb 1 vlt",
+                      "train_rd_2d mrw_tb 1", "train_no_eye mrw_tb 1"],
+    "mrw_seq_osc_fix": ["train_osc mrw_tb 1 vlt", "train_restore mrw_tb 2 +DRIFT=1"],
+    "mrw_rsp_filter": ["owed_stale mrw_tb 1 vlt", "owed_give_up mrw_tb 1 vlt",
+                       "rsp_unowed mrw_tb 1 vlt", "fifo_wr_abort mrw_tb 1 vlt"],
+    "mrw_osc_div": ["train_osc mrw_tb 1 vlt", "drift_cut_window mrw_tb 1"],
 }
+# Units that gained steps after the first draw are also reached through these lines
+# in later draws.
+UNIT_TESTS["mrw_train_seq"] = UNIT_TESTS["mrw_train_seq"] + [
+    "train_ca mrw_tb 1 vlt", "train_wl mrw_tb 1 vlt", "train_rd_2d mrw_tb 1",
+    "train_wr_dq mrw_tb 1 +PATTERN=0 vlt", "train_osc mrw_tb 1 vlt"]
+UNIT_TESTS["mrw_pattern"] = UNIT_TESTS["mrw_pattern"] + [
+    "train_ca mrw_tb 1 vlt", "train_wl mrw_tb 1 vlt", "train_wr_dq mrw_tb 1 +PATTERN=0 vlt",
+    "train_wr_dq mrw_tb 2 +PATTERN=1", "train_wr_dq mrw_tb 3 +PATTERN=2"]
+UNIT_TESTS["mrw_drift_track"] = UNIT_TESTS["mrw_drift_track"] + [
+    "drift_withhold mrw_tb 1", "drift_cut_window mrw_tb 1", "gate_track_step mrw_tb 1"]
+UNIT_TESTS["mrw_dfi_ctrl"] = UNIT_TESTS["mrw_dfi_ctrl"] + [
+    "phyupd_window mrw_tb 1", "drift_withhold mrw_tb 1"]
+UNIT_TESTS["mrw_trim_store"] = UNIT_TESTS["mrw_trim_store"] + [
+    "scrub_sbe mrw_tb 1 vlt", "scrub_race mrw_tb 1 vlt", "scrub_double mrw_tb 1 vlt"]
+UNIT_TESTS["mrw_trim_driver"] = UNIT_TESTS["mrw_trim_driver"] + [
+    "poison_delta mrw_tb 1 vlt", "sbe_three mrw_tb 1 vlt", "gate_track_step mrw_tb 1"]
+UNIT_TESTS["mrw_recovery"] = UNIT_TESTS["mrw_recovery"] + [
+    "abort_recovery mrw_tb 1 vlt", "fifo_wr_abort mrw_tb 1 vlt"]
 
 # Generate blocks that the simulated build never elaborates. The macro tiling of the
 # RAM wrapper is only built with MRW_MACROS, which no simulation defines.
@@ -455,7 +490,9 @@ def read_test_lines(path):
     with open(path, encoding="utf-8") as handle:
         for raw in handle:
             text = " ".join(raw.split())
-            if text and not text.startswith("#"):
+            if text.startswith("include "):
+                lines |= read_test_lines(text.split()[1])
+            elif text and not text.startswith("#"):
                 lines.add(text)
     return lines
 
