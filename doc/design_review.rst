@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 the plan and reported each fault with its failing case. A second review of
-the amended plan added DR-16 to DR-21. The plan and the specification carry
+the amended plan added DR-16 to DR-21, and a review of the landed RTL and
+testbench added DR-22 to DR-26. The plan and the specification carry
 every fix below. The last column names the test or run that shows the fix,
 or says that none does yet.
 
@@ -26,22 +27,22 @@ or says that none does yet.
      - high
      - A new set point trains on top of the previous set point's words and drift offsets.
      - Training starts from the target's defaults with offsets zero and mirrors every word at the end.
-     - partly: ``freq_change`` trains set point 1 from its defaults after set point 0; a switch after drift is not yet covered
+     - ``train_switch`` (a switch to an untrained set point with a step disabled, after tracking under drift with ``+TRACK=1``; every word against the reference model)
    * - DR-03
      - high
      - A switch back to a trained set point leaves the DRAM at another set point's Vrefs.
      - The bulk-load handshake sends the CA and write Vref MRWs before it completes.
-     - ``freq_change`` (restore MRWs checked)
+     - ``train_restore`` (switches among four trained set points, restore MRWs and the device's Vrefs checked), ``freq_change``
    * - DR-04
      - medium
      - The gate vote keeps counting while a step waits for a window, so several taps queue for one tap of drift.
      - One pending gate step per lane, votes held cleared until the step is applied and has settled.
-     - not yet covered (the gate tracker holds one pending step; no residual test)
+     - partly: ``drift_residual`` keeps every gate word within 3 taps under gate drift; no run grants windows late on purpose
    * - DR-05
      - medium
      - The tracker runs through handshakes, times out and lands a pending step on the next set point.
      - Tracking only with a valid set point, no handshake and no fault; requests withdrawn silently at ``dfi_init_start``.
-     - not yet covered (oscillator tracking not built)
+     - ``drift_boot_flag`` (time-out flag clear through a boot and a switch), ``drift_switch_pending``
    * - DR-06
      - high
      - A queued scrub write-back restores a word's old value after a delta has changed it.
@@ -51,7 +52,7 @@ or says that none does yet.
      - high
      - An eye narrower than the coarse step gets its default.
      - F counts taps, a bit with no qualifying run is rescanned at half the step, fine windows are S + F - 1 long.
-     - partly: run length and fine windows in the ``eye_*`` unit tests; rescans not built
+     - ``eye_rescan_narrow``, ``eye_rescan_mixed`` (narrow eyes at every alignment against the coarse grid, against the reference model), ``train_narrow``
    * - DR-08
      - high
      - A frequency change under a latched fault keeps the old set point's defaults, and a bad delta stays valid.
@@ -61,12 +62,12 @@ or says that none does yet.
      - high
      - Tracking starts from a default baseline after a clear and walks the delays to saturation.
      - Baseline valid flag per channel and set point, and a plausibility window on the count.
-     - not yet covered (oscillator tracking not built)
+     - ``drift_clear`` (a clear without retraining moves no write DQ word)
    * - DR-10
      - medium
      - A delta cut short by the controller lands partly on the next set point.
      - Per-lane applied offset updated with the lane's delta, pending lane steps dropped at a handshake.
-     - not yet covered (oscillator tracking not built)
+     - ``drift_cut_window`` (window ended after one lane), ``drift_switch_pending``
    * - DR-11
      - high
      - The shadow copy as one array is too large for flops.
@@ -76,22 +77,22 @@ or says that none does yet.
      - high
      - Channels trained one after another drift apart before the first window.
      - Baseline after the final write eye and a closing pass on every channel before ``dfi_init_complete``.
-     - not yet covered (closing pass not built)
+     - partly: the closing pass is built and runs in every training with the oscillator step, but ``drift_residual`` starts the drift after training and measures against the trained word plus the drift, so drift through training is not measured
    * - DR-13
      - medium
      - A valid 20-tap eye can miss the coarse-run rule.
      - As DR-07.
-     - not yet covered (rescans not built)
+     - ``make centering``: 199 of 200 seeded channels within 2 taps
    * - DR-14
      - medium
      - Oscillator quantization grows with taps per UI.
      - Per-set-point run time and K of 24 bits or more.
-     - not yet covered (oscillator tracking not built)
+     - ``drift_residual`` at TAPS_PER_UI 256 at 4266 and 533 MT/s; the oscillator runs of the channels do not overlap yet (listed in the README)
    * - DR-15
      - medium
      - The top-level statistics may not fit the CI time.
      - Simulator speed measured first, runs split across parallel jobs.
-     - partly: simulator speed measured by ``make test``; the centring statistic is not built
+     - the simulator's speed was measured first; the statistic runs under its own target, ``make centering``, which CI runs
    * - DR-16
      - high
      - A job aborted by the safe state or a step limit leaves the DRAM in a training mode or at a trial Vref, and traffic resumes.
@@ -106,7 +107,7 @@ or says that none does yet.
      - high
      - A set point restored after a long absence starts with all the drift of its time away.
      - The restore runs the closing pass (gate re-centre, oscillator correction) before it completes.
-     - not yet covered (closing pass not built)
+     - ``train_restore`` with ``+DRIFT=1`` (the restore's closing pass moves the gate and write DQ words by the drift of the absence)
    * - DR-19
      - high
      - An uncorrectable default or shadow word cannot be repaired, so only a reset recovers the block.
@@ -122,6 +123,31 @@ or says that none does yet.
      - A mismatch seen just after a set-point switch clears the new set point's valid bit and leaves the faulty one valid.
      - Entry clears the valid bit of every set point active within the comparator's detection latency.
      - ``switch_then_mismatch``
+   * - DR-22
+     - high
+     - A probe's responses arrive after a step limit or an abort, and the next job on that channel takes them as its own, so a trim is trained from another probe's data.
+     - A response filter on the shared input path counts owed responses per channel, consumes the stale ones and holds the channel's commands until they are gone or ``STEP_LIMIT`` has passed; a beat owed nothing sets ``RSP_ERR``.
+     - ``owed_stale``, ``owed_give_up``, ``rsp_unowed``; the command checker models the counts in every top-level run
+   * - DR-23
+     - high
+     - An abort between the two beats of a FIFO write leaves a burst unfinished on the command port.
+     - The block offers the second beat, with zero data and ``cmd_req_last``, before any other command.
+     - ``fifo_wr_abort``; an assertion in the command checker
+   * - DR-24
+     - high
+     - A delta lands on an active word that holds an uncorrectable codeword, re-encodes the bad data and shows it on the trim bus before the default load.
+     - A poisoned word is never rewritten by a delta, a training write or a correction, the bus holds its last value, and only a load replaces it.
+     - ``poison_delta``; an assertion in the trim-driver checker and the decode proof of ``make formal``
+   * - DR-25
+     - low
+     - Several single-bit corrections in one cycle count once in ``SBE_COUNT``.
+     - Each field adds the number of words corrected in the cycle, saturating.
+     - ``sbe_three``
+   * - DR-26
+     - medium
+     - The fault-injection and random-start runs do not run under Verilator, so the safe-state paths reach the coverage figure only through exclusions.
+     - Both run under Verilator, the random start through its randomized reset with the line's seed.
+     - ``vlt`` flags on the ``fault_*`` and ``boot_random`` lines; ``make coverage``
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free
