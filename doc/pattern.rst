@@ -84,6 +84,11 @@ ahead in ``wr_state_q``. ``seq_pat_seed`` loads beat 0 from the seeds, and
 each ``seq_pat_wr_next`` loads the following beat, so pass ``k`` writes
 transfers ``16k`` to ``16k + 15``.
 
+Both candidate beats are formed without the strobes: the step from
+``wr_state_q`` and beat 0 from the seeds. ``seq_pat_seed`` and
+``seq_pat_wr_next`` only select between them and enable the flops, because
+they come late in the cycle from the sequencer.
+
 The checker does not store written data. Its generators are seeded at the
 same ``seq_pat_seed`` and advance on every response beat in PM_FIFO, so they
 replay the written sequence beat by beat, as the FIFO_RD of each pass

@@ -45,6 +45,10 @@ Every source is decided in the cycle it is presented and lands at the clock
 edge that ends that cycle, so the word holds the new codeword in the next
 cycle and the trim bus follows one cycle later.
 
+The update window is applied last. Each word's codeword is formed as if the
+window were closed, and the window then only selects the delta codeword,
+because ``dfi_drv_win_open`` follows ``dfi_phyupd_ack`` in the same cycle.
+
 ================================== ========= ============= ==============
 Event in cycle ``t``               Word      Trim bus      Dirty bit
 ================================== ========= ============= ==============
@@ -152,7 +156,9 @@ write the wrong data and the trim bus would take it.
 
 ``drv_safe_active_ue`` is registered and valid in every cycle after one in
 which a word is bad, with the active set point, and the lowest channel and
-slot that fail. The mirror walker sends a poisoned word's codeword as it is
+slot that fail. The lowest bad word is picked by a balanced tree of 2:1
+selects rather than a priority chain, so the pick fits in one cycle with
+the decoders. The mirror walker sends a poisoned word's codeword as it is
 stored, so the shadow copy sees the error too and does not take miscorrected
 data.
 

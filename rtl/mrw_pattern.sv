@@ -155,35 +155,65 @@ module mrw_pattern
   // ---------------------------------------------------------------------
   // wr_data_q holds the next FIFO_WR beat and wr_state_q the generators
   // just past it. wr_beat_q is that beat's index in the probe.
+  //
+  // Both candidate beats are built without the strobes: the step from
+  // wr_state_q and beat 0 from the seeds. Seed and wr_next only drive the
+  // late select and the enable, because they arrive late from the sequencer.
   prbs_t [NUM_DQ-1:0] wr_state_q, wr_state_d;
   logic [BEAT_W-1:0] wr_data_q, wr_data_d;
   logic [WR_BEAT_W-1:0] wr_beat_q, wr_beat_d;
-  prbs_t [NUM_DQ-1:0] wr_from;
-  logic               wr_long;
-  logic  [PASS_W-1:0] wr_victim;
-  logic               wr_aggr;
-  logic               wr_we;
+  prbs_t [   NUM_DQ-1:0] step_state;
+  logic  [   BEAT_W-1:0] step_data;
+  logic  [WR_BEAT_W-1:0] step_beat;
+  logic  [   PASS_W-1:0] step_victim;
+  prbs_t [   NUM_DQ-1:0] first_state;
+  logic  [   BEAT_W-1:0] first_data;
+  logic                  wr_we;
 
   assign wr_we = seq_pat_clear || seq_pat_seed || seq_pat_wr_next;
-  assign wr_from = seq_pat_seed ? seed_state : wr_state_q;
-  assign wr_long = seq_pat_seed ? seed_long : fifo_long_q;
-  assign wr_aggr = seq_pat_seed ? seed_aggr : fifo_aggr_q;
-  assign wr_beat_d = seq_pat_clear ? '0 : (seq_pat_seed ? '0 : wr_beat_q + WR_BEAT_W'(1));
-  assign wr_victim = wr_beat_d[WR_BEAT_W-1:1];
+  assign step_beat = wr_beat_q + WR_BEAT_W'(1);
+  assign step_victim = step_beat[WR_BEAT_W-1:1];
 
+  // Next beat of the running probe
   always_comb begin
     for (int lane = 0; lane < LANES_PER_CH; lane++) begin
       for (int bit_idx = 0; bit_idx < DQ_PER_LANE; bit_idx++) begin
-        wr_state_d[lane*DQ_PER_LANE+bit_idx] =
-            prbs_next(wr_from[lane*DQ_PER_LANE+bit_idx], wr_long);
-        wr_data_d[(lane*DQ_PER_LANE+bit_idx)*BEAT_XFERS+:BEAT_XFERS] =
-            prbs_bits(wr_from[lane*DQ_PER_LANE+bit_idx], wr_long) ^
-            {BEAT_XFERS{wr_aggr && (wr_victim == PASS_W'(bit_idx))}};
+        step_state[lane*DQ_PER_LANE+bit_idx] =
+            prbs_next(wr_state_q[lane*DQ_PER_LANE+bit_idx], fifo_long_q);
+        step_data[(lane*DQ_PER_LANE+bit_idx)*BEAT_XFERS+:BEAT_XFERS] =
+            prbs_bits(wr_state_q[lane*DQ_PER_LANE+bit_idx], fifo_long_q) ^
+            {BEAT_XFERS{fifo_aggr_q && (step_victim == PASS_W'(bit_idx))}};
       end
     end
+  end
+
+  // Beat 0 of pass 0
+  always_comb begin
+    for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+      for (int bit_idx = 0; bit_idx < DQ_PER_LANE; bit_idx++) begin
+        first_state[lane*DQ_PER_LANE+bit_idx] =
+            prbs_next(seed_state[lane*DQ_PER_LANE+bit_idx], seed_long);
+        first_data[(lane*DQ_PER_LANE+bit_idx)*BEAT_XFERS+:BEAT_XFERS] =
+            prbs_bits(seed_state[lane*DQ_PER_LANE+bit_idx], seed_long) ^
+            {BEAT_XFERS{seed_aggr && (bit_idx == 0)}};
+      end
+    end
+  end
+
+  // Late select
+  always_comb begin
     if (seq_pat_clear) begin
       wr_state_d = '0;
       wr_data_d  = '0;
+      wr_beat_d  = '0;
+    end else if (seq_pat_seed) begin
+      wr_state_d = first_state;
+      wr_data_d  = first_data;
+      wr_beat_d  = '0;
+    end else begin
+      wr_state_d = step_state;
+      wr_data_d  = step_data;
+      wr_beat_d  = step_beat;
     end
   end
 

@@ -231,6 +231,7 @@ module mrw_trim_driver
   // ---------------------------------------------------------------------
   // DELTA DATAPATH
   // ---------------------------------------------------------------------
+  logic                         delta_ready;  // a delta that the open window takes
   logic                         delta_take;
   logic                         delta_lane_bad;
   trim_data_t [DQ_PER_LANE-1:0] delta_delay_in;
@@ -247,6 +248,7 @@ module mrw_trim_driver
   // A lane with a poisoned target word takes no part of the delta, so the lane
   // never holds a mix of moved and unmoved delays.
   always_comb begin
+    delta_ready    = 1'b0;
     delta_take     = 1'b0;
     delta_lane_bad = 1'b0;
     delta_delay_in = '0;
@@ -269,8 +271,8 @@ module mrw_trim_driver
               delta_lane_bad |= word_bad[ch][word_index(lane, SLOT_WR_DQ0+dq)];
             end
           end
-          delta_take = eng_drv_delta.valid && dfi_drv_win_open[ch] && !safe_drv_freeze
-                       && !delta_lane_bad;
+          delta_ready = eng_drv_delta.valid && !safe_drv_freeze && !delta_lane_bad;
+          delta_take  = delta_ready && dfi_drv_win_open[ch];
         end
       end
     end
@@ -368,6 +370,9 @@ module mrw_trim_driver
         logic                    delta_hit;
         logic                    bulk_hit;
         logic                    changed;
+        logic                    shut_en;
+        trim_cw_t                shut_cw;
+        logic                    shut_changed;
         trim_data_t              delta_data;
         trim_cw_t                delta_cw;
 
@@ -386,7 +391,7 @@ module mrw_trim_driver
         delta_hit = 1'b0;
         delta_data = delta_ofs_out;
         delta_cw = delta_ofs_cw;
-        if (delta_take && (eng_drv_delta.ch == CH_W'(ch)) && (eng_drv_delta.lane == lane)) begin
+        if (delta_ready && (eng_drv_delta.ch == CH_W'(ch)) && (eng_drv_delta.lane == lane)) begin
           if (eng_drv_delta.gate) begin
             delta_hit = (kind == KIND_GATE) || (kind == KIND_GATE_OFS);
           end else begin
@@ -406,23 +411,35 @@ module mrw_trim_driver
         bulk_hit         = store_drv_bulk_valid && !safe_drv_freeze
                            && (store_drv_bulk_slot == WORD_SLOT[w]);
 
-        word_next[ch][w] = word_cw[ch][w];
-        word_en[ch][w] = 1'b1;
-        changed = 1'b0;
+        // Window closed
+        shut_cw = word_cw[ch][w];
+        shut_en = 1'b1;
+        shut_changed = 1'b0;
         if (load_ch[ch]) begin
-          word_next[ch][w] = dflt_cw[kind];
+          shut_cw = dflt_cw[kind];
         end else if (bulk_hit) begin
-          word_next[ch][w] = store_drv_bulk_cw[ch];
+          shut_cw = store_drv_bulk_cw[ch];
         end else if (train_hit) begin
-          word_next[ch][w] = wr_cw;
-          changed          = (eng_drv_trim_wr.data != word_data[ch][w]);
-        end else if (delta_hit) begin
-          word_next[ch][w] = delta_cw;
-          changed          = (delta_data != word_data[ch][w]);
+          shut_cw      = wr_cw;
+          shut_changed = (eng_drv_trim_wr.data != word_data[ch][w]);
         end else begin
-          word_en[ch][w] = word_single[ch][w] && !poison_q[ch][w];
+          shut_en = word_single[ch][w] && !poison_q[ch][w];
         end
-        word_write[ch][w] = load_ch[ch] || bulk_hit || train_hit || delta_hit;
+
+        // Late window select
+        // The window follows dfi_phyupd_ack in the same cycle, so it only picks
+        // between two finished words and nothing above this point waits for it.
+        delta_hit = delta_hit && !load_ch[ch] && !bulk_hit && !train_hit;
+        word_next[ch][w] = shut_cw;
+        word_en[ch][w] = shut_en;
+        changed = shut_changed;
+        if (delta_hit && dfi_drv_win_open[ch]) begin
+          word_next[ch][w] = delta_cw;
+          word_en[ch][w]   = 1'b1;
+          changed          = (delta_data != word_data[ch][w]);
+        end
+        word_write[ch][w] = load_ch[ch] || bulk_hit || train_hit
+                            || (delta_hit && dfi_drv_win_open[ch]);
         word_load[ch][w] = load_ch[ch] || bulk_hit;
 
         // A load clears the bit, and a mark in the same cycle wins over a take.
@@ -591,19 +608,44 @@ module mrw_trim_driver
   ue_report_t active_ue;
   ue_report_t dflt_ue;
 
-  // Lowest channel and slot first
+  // Lowest channel and slot first. The pick is a balanced tree of 2:1 muxes
+  // in heap order, because a priority chain over every word of both channels
+  // does not fit in the cycle behind the decoders.
+  localparam int unsigned UE_WORDS = NUM_CH * WORDS;
+  localparam int unsigned UE_LEAVES = 1 << $clog2(UE_WORDS);
+
+  typedef struct packed {
+    logic              valid;
+    logic [CH_W-1:0]   ch;
+    logic [SLOT_W-1:0] index;
+  } ue_pick_t;
+
+  ue_pick_t [2*UE_LEAVES-1:1] ue_tree;
+
   always_comb begin
-    active_ue     = '0;
-    active_ue.fsp = dfi_drv_active_fsp;
-    for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
-      for (int w = WORDS - 1; w >= 0; w--) begin
+    for (int unsigned leaf = 0; leaf < UE_LEAVES; leaf++) begin
+      ue_tree[UE_LEAVES+leaf] = '0;
+    end
+    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
+      for (int unsigned w = 0; w < WORDS; w++) begin
         if (word_bad[ch][w]) begin
-          active_ue.valid = 1'b1;
-          active_ue.ch    = CH_W'(ch);
-          active_ue.index = WORD_SLOT[w];
+          ue_tree[UE_LEAVES+ch*WORDS+w].valid = 1'b1;
+          ue_tree[UE_LEAVES+ch*WORDS+w].ch    = CH_W'(ch);
+          ue_tree[UE_LEAVES+ch*WORDS+w].index = WORD_SLOT[w];
         end
       end
     end
+    for (int unsigned node = UE_LEAVES - 1; node >= 1; node--) begin
+      ue_tree[node] = ue_tree[2*node].valid ? ue_tree[2*node] : ue_tree[2*node+1];
+    end
+  end
+
+  always_comb begin
+    active_ue       = '0;
+    active_ue.fsp   = dfi_drv_active_fsp;
+    active_ue.valid = ue_tree[1].valid;
+    active_ue.ch    = ue_tree[1].ch;
+    active_ue.index = ue_tree[1].index;
   end
 
   always_comb begin
