@@ -79,6 +79,11 @@ def strip_hierarchy(source, target):
         handle.write(HIER_KEY.sub("", text))
 
 
+def has_points(path):
+    with open(path, encoding="latin-1") as handle:
+        return "C '" in handle.read()
+
+
 def read_points(path):
     points = []
     with open(path, encoding="latin-1") as handle:
@@ -302,10 +307,15 @@ def main():
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(execute, runs))
 
+    # A testbench that instantiates no RTL (the model self-test) writes a data file without
+    # points, so such a run counts by its pass rule only and is left out of the merge.
     merged_inputs = []
     missing = 0
     for test, label, ok, log, data in results:
-        if ok:
+        if ok and not has_points(data):
+            status = "PASS"
+            print(f"note: {label} holds no coverage point and is left out of the merge")
+        elif ok:
             status = "PASS"
             merged_inputs.append(data)
         elif test.xfail:
