@@ -109,39 +109,41 @@ models use the default build with flop RAMs.
 Results
 -------
 
-The figures below were measured by ``make coverage`` on the current tree,
-which built every model afresh and took 6 min 36 s on 8 cores. Of the 66 runs
-of the test list on these models, 50 passed under Verilator and were merged.
-The others, all on lines without ``vlt``, failed under Verilator and were left
-out (see Known issues).
+The figures below come from 120 runs on the coverage models of commit
+6452af5 (``make coverage BUILD=build/reviewv`` with ``TESTS`` set to the test
+list without its ``include`` of ``dv/tests/train.txt`` and
+``COVERAGE_FLAGS=--reuse-builds``). The training-step lines were left out
+because they did not finish in the time available. Every run passed under
+Verilator, the fault-injection and ``randinit`` lines included. The merge
+step of that run stopped on the model self-test's data file, which holds no
+point. The figures were then merged from the same data files with the
+script's own functions, and the script now leaves such a file out. They are
+therefore not the full figure of the test list.
 
-==================== ======== ========== ===========================================================
-Unit                 Lines %  Branches % Not covered
-==================== ======== ========== ===========================================================
-``mrw_pkg``          100.00   excluded   branches of ``slot_kind``, see Exclusions
-``mrw_ucode_pkg``    excluded excluded   folded at elaboration
-``mrw_rst_sync``     100.00   100.00
-``mrw_secded_enc``   100.00   100.00
-``mrw_secded_dec``   100.00   100.00
-``mrw_ram_sp``       100.00   100.00
-``mrw_cfg_tables``    80.19    93.10     scrub write-back of table words, UE reports
-``mrw_apb_regs``      98.99    96.43     phyupd timeout counter
-``mrw_trim_store``    97.59    96.97     UE report of an APB read, a mirror write pending on APB
-``mrw_trim_driver``   97.72    94.96     negative and carrying steps of ``delay_add``, trim bus
-                                         hold on an uncorrectable word
-``mrw_recovery``      91.33    95.92     command timeouts, orphaned hold, UE Vref fallback
-``mrw_dfi_ctrl``      85.95    85.25     job abort in several states, step timeout, PHY update
-                                         requests
-``mrw_safe_state``    89.86    92.86     default and MR-table causes reported by the register file
-``mrw_pattern``      100.00    96.30     a response with more beats than expected
-``mrw_eye_search``    97.05    95.49     a scan that runs out of positions, default arms
-``mrw_train_seq``     94.00    98.94     ``OP_TWR``, probe write with no lane left, default arms
-``mrw_drift_track``  100.00   100.00
-``mrw_lockstep``     100.00   100.00
-``mrw_train_engine`` no point no point   read by the model, produced no point
-``mrw_top``          100.00   100.00
-**Total**             94.32    95.47     2060 of 2184 lines, 1476 of 1546 branches
-==================== ======== ========== ===========================================================
+==================== ======== ==========
+Unit                 Lines %  Branches %
+==================== ======== ==========
+``mrw_cfg_tables``    92.41    97.40
+``mrw_fsp_regs``      92.98    95.24
+``mrw_apb_regs``     100.00    98.68
+``mrw_trim_store``    99.54    97.73
+``mrw_trim_driver``   98.04    97.86
+``mrw_recovery``      96.76   100.00
+``mrw_dfi_ctrl``      95.42    98.46
+``mrw_safe_state``   100.00   100.00
+``mrw_rsp_filter``    97.56    98.21
+``mrw_pattern``       99.42    95.06
+``mrw_eye_ctrl``      96.23    95.81
+``mrw_vref_search``   98.41    95.81
+``mrw_seq_issue``     91.62    96.23
+``mrw_train_seq``     95.85    96.83
+``mrw_seq_osc_fix``   97.30   100.00
+``mrw_drift_track``   99.46   100.00
+**Total**             97.26    97.42
+==================== ======== ==========
+
+Every other unit of ``rtl/mrw.f`` with points is at 100% of both.
+The total is 3480 of 3578 lines and 2827 of 2902 branches.
 
 Both cover properties of ``mrw_apb_chk`` were hit (``c_shadow_access``
 10838 times, ``c_error_response`` 14944 times). They are the only cover
