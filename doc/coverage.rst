@@ -110,7 +110,7 @@ Results
 -------
 
 The figures below come from 120 runs on the coverage models of commit
-6452af5 (``make coverage BUILD=build/reviewv`` with ``TESTS`` set to the test
+6452af5 (``make coverage`` with ``TESTS`` set to the test
 list without its ``include`` of ``dv/tests/train.txt`` and
 ``COVERAGE_FLAGS=--reuse-builds``). The training-step lines were left out
 because they did not finish in the time available. Every run passed under
