@@ -130,7 +130,9 @@ centering: check-files check-sim-tool
 # build as a target-specific addition, so both builds keep the same settings.
 VLT_COVERAGE_OPTS ?= --coverage-line --coverage-user dv/coverage/verilator.vlt
 COVERAGE_EXCL     ?= dv/coverage/exclusions
-COVERAGE_FLAGS    ?=
+# The training-step list is left out: its full trainings take about 8 minutes each
+# under Verilator, which would put the target past the CI time limit.
+COVERAGE_FLAGS    ?= --leave-out dv/tests/train.txt
 
 .PHONY: coverage vlt-cov-build clean-coverage
 coverage: check-files

@@ -239,6 +239,8 @@ def main():
     parser.add_argument("--min-branch", type=float, default=90.0)
     parser.add_argument("--reuse-builds", action="store_true",
                         help="run against a model left in the output folder instead of building it again")
+    parser.add_argument("--leave-out", action="append", default=[],
+                        help="a test list whose lines are not run for coverage")
     parser.add_argument("--all-builds", action="store_true",
                         help="also build the parameter sets that have no vlt line")
     args = parser.parse_args()
@@ -248,6 +250,11 @@ def main():
             if not os.path.isfile(path):
                 raise CoverageError(f"{path} does not exist")
         tests = run_tests.parse_list(args.tests)
+        for path in args.leave_out:
+            if not os.path.isfile(path):
+                raise CoverageError(f"{path} does not exist")
+            left_out = {(test.name, test.seed) for test in run_tests.parse_list(path)}
+            tests = [test for test in tests if (test.name, test.seed) not in left_out]
         c_files = run_tests.read_c_files(args.c_list)
         exclusions = read_exclusions(args.exclusions)
         rtl = rtl_files(args.rtl_f)
