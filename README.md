@@ -86,7 +86,8 @@ make elab       # synthesis lint: no latch, loop, undriven or multiply driven ne
 make all        # the three above
 make formal     # SymbiYosys proofs of the invariants (dv/formal)
 make mutants    # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy of rtl/
-make coverage   # line and branch coverage of the RTL under Verilator, 90% each
+make coverage   # line and branch coverage of the RTL under Verilator, 90% each, over every
+                # list but the training-step list
 make centering  # trained centres of 200 seeded channels against the true eye centres
 make synth      # synthesis and timing of the default build at the ASAP7 slow corner
 ```
