@@ -112,7 +112,7 @@ unless stated.
 | Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst for engine upsets, 3 for store flips | `make test` (`fault_*` lines) |
 | Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -39.7 ps worst, 104 failing endpoints (missed, see known issues) | `make synth` |
 | Cells and area of the default build | | 110,987 cells (16,930 registers), 17,264 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
-| RTL line and branch coverage | 90% each | 97.26% of lines, 97.42% of branches over every list but the training-step list (exclusions in `dv/coverage/exclusions`) | `make coverage` |
+| RTL line and branch coverage | 90% each | 95.69% of lines, 96.87% of branches over every list but the training-step list, 120 runs (exclusions in `dv/coverage/exclusions`) | `make coverage` |
 | Invariants proved | four invariants | lockstep (bounded, depth 14), window (k-induction), decode and poisoned words (bounded, depth 10), drift step (unbounded), delta size (bounded, depth 7), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 31 killed, 1 waived (M44), 2 open (M41, M43) | `make mutants` |
 | Test suite | all pass | 213 lines, 269 runs with the Verilator ones, no expected failure | `make test` |
