@@ -84,26 +84,6 @@ module mrw_eye_ctrl
       2 + DELAY_W + ACC_W + MIN_LEN_W + 4 * FIELD_W + 2 * SCAN_W + 2 * FIELD_W + POINT_W + COUNT_W;
   localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
-  function automatic eye_pos_t widen(input delay_t pos);
-    eye_pos_t wide;
-    wide.ui  = FIELD_W'(pos.ui);
-    wide.tap = FIELD_W'(pos.tap);
-    return wide;
-  endfunction
-
-  // Fold a tap sum in [0, 2T) back below T
-  function automatic eye_pos_t carry_fix(input eye_pos_t pos);
-    eye_pos_t next_pos;
-    logic [FIELD_W-1:0] over;
-    over = pos.tap - TAPS;
-    next_pos = pos;
-    if (!over[FIELD_W-1]) begin
-      next_pos.ui  = pos.ui + FIELD_W'(1);
-      next_pos.tap = over;
-    end
-    return next_pos;
-  endfunction
-
   // ---------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------
@@ -428,7 +408,7 @@ module mrw_eye_ctrl
       point_d          = '0;
       scan_pos_d       = '0;
     end else if (phase_q == PH_RESCAN) begin
-      coarse_pos_d = widen(range_start_q);
+      coarse_pos_d = eye_widen(range_start_q);
       point_d      = '0;
       scan_pos_d   = '0;
     end else if (phase_q == PH_COARSE && step_q == ST_ADVANCE) begin
@@ -436,7 +416,7 @@ module mrw_eye_ctrl
       coarse_pos_d.tap = coarse_pos_q.tap + coarse_split_q.tap;
       point_d          = point_q + POINT_W'(1);
     end else if (phase_q == PH_COARSE && step_q == ST_MASK) begin
-      coarse_pos_d = carry_fix(coarse_pos_q);
+      coarse_pos_d = eye_carry_fix(coarse_pos_q, TAPS);
     end else if (fine_phase && step_q == ST_LOAD) begin
       scan_pos_d = SCAN_W'(1);
     end else if (fine_phase && step_q == ST_ADVANCE) begin

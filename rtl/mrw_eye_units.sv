@@ -47,13 +47,6 @@ module mrw_eye_units
   localparam int unsigned STATE_W = NUM_UNITS * UNIT_STATE_W;
   localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
-  function automatic eye_pos_t widen(input delay_t pos);
-    eye_pos_t wide;
-    wide.ui  = FIELD_W'(pos.ui);
-    wide.tap = FIELD_W'(pos.tap);
-    return wide;
-  endfunction
-
   function automatic delay_t narrow(input eye_pos_t pos);
     delay_t short_pos;
     short_pos.ui  = pos.ui[BYTE_W-1:0];
@@ -69,19 +62,6 @@ module mrw_eye_units
     end else begin
       next_pos.ui  = pos.ui;
       next_pos.tap = pos.tap + FIELD_W'(1);
-    end
-    return next_pos;
-  endfunction
-
-  // Fold a tap sum in [0, 2T) back below T
-  function automatic eye_pos_t carry_fix(input eye_pos_t pos);
-    eye_pos_t next_pos;
-    logic [FIELD_W-1:0] over;
-    over = pos.tap - TAPS;
-    next_pos = pos;
-    if (!over[FIELD_W-1]) begin
-      next_pos.ui  = pos.ui + FIELD_W'(1);
-      next_pos.tap = over;
     end
     return next_pos;
   endfunction
@@ -350,12 +330,12 @@ module mrw_eye_units
 
         EOP_LEFT_LOAD: begin
           work_we[u] = 1'b1;
-          work_d[u]  = widen(best_lo_q[u]);
+          work_d[u]  = eye_widen(best_lo_q[u]);
         end
 
         EOP_RIGHT_LOAD: begin
           work_we[u] = 1'b1;
-          work_d[u]  = widen(best_hi_q[u]);
+          work_d[u]  = eye_widen(best_hi_q[u]);
         end
 
         EOP_STEP: begin
@@ -385,7 +365,7 @@ module mrw_eye_units
 
         EOP_CARRY: begin
           work_we[u] = 1'b1;
-          work_d[u]  = carry_fix(work_q[u]);
+          work_d[u]  = eye_carry_fix(work_q[u], TAPS);
         end
 
         EOP_HALVE: begin

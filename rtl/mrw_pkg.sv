@@ -300,6 +300,27 @@ package mrw_pkg;
     EOP_RECENTER    = 5'd19   // re-centre start: units of unit_en found at their given centre
   } eye_op_e;
 
+  function automatic eye_pos_t eye_widen(input delay_t pos);
+    eye_pos_t wide;
+    wide.ui  = EYE_FIELD_W'(pos.ui);
+    wide.tap = EYE_FIELD_W'(pos.tap);
+    return wide;
+  endfunction
+
+  // Fold a tap sum in [0, 2T) back below T
+  function automatic eye_pos_t eye_carry_fix(input eye_pos_t pos,
+                                             input logic [EYE_FIELD_W-1:0] taps);
+    eye_pos_t next_pos;
+    logic [EYE_FIELD_W-1:0] over;
+    over = pos.tap - taps;
+    next_pos = pos;
+    if (!over[EYE_FIELD_W-1]) begin
+      next_pos.ui  = pos.ui + EYE_FIELD_W'(1);
+      next_pos.tap = over;
+    end
+    return next_pos;
+  endfunction
+
   // ---------------------------------------------------------------------
   // HANDSHAKE JOBS
   // ---------------------------------------------------------------------
