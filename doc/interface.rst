@@ -679,38 +679,47 @@ becomes due while it is already due stays due once.
 Measurement
 ~~~~~~~~~~~
 
-Channels are measured one at a time in round-robin order. A run starts
-its search at channel 0, and after channel ``c`` the search starts at
-``c + 1`` and wraps after ``NUM_CH - 1``, so the next channel measured is
-the first due one in that order. The measurement of channel ``c`` starts in
-a cycle with no other measurement in progress:
+Every channel is measured on its own, and the measurements of different
+channels overlap, so the oscillator runs of all channels can share the
+same ``OSC_RUNTIME``. A channel that is due and has no measurement in
+progress starts one in that cycle:
 
 1. ``c`` stops being due, and ``dfi_phyupd_req[c]`` rises two cycles later
    (if a window is allowed, see Update windows).
 2. In the cycle after the window of ``c`` is first seen open, every pending
-   write step of ``c`` is dropped and the oscillator read begins. It reads
-   the channel's OSC_BASE word and the lanes' WR_OFS words, and issues
-   OSC_START, waits ``OSC_RUNTIME`` cycles (``TRACK_CFG.OSC_RUNTIME``), and
-   issues an MRR of the OSC_LSB entry and an MRR of the OSC_MSB entry, as in
-   the OSC training step. Each command is first offered in a cycle in which
-   the window of ``c`` is open, and then stays on offer until it is taken.
-3. The count is checked and converted (below), and the steps are applied
+   write step of ``c`` is dropped and the channel asks for its start. The
+   start issues OSC_START to ``c``.
+3. ``OSC_RUNTIME`` cycles (``TRACK_CFG.OSC_RUNTIME``) after the OSC_START
+   was taken, the channel asks for its read. The read takes the channel's
+   OSC_BASE word and the lanes' WR_OFS words and issues an MRR of the
+   OSC_LSB entry and an MRR of the OSC_MSB entry, as in the OSC training
+   step.
+4. The count is checked and converted (below), and the steps are applied
    while the window is open.
-4. The measurement ends when ``c`` has no pending write step left after
+5. The measurement ends when ``c`` has no pending write step left after
    the steps are applied, or when the count is rejected.
    ``dfi_phyupd_req[c]`` is low from the third cycle after the last write
    step of the measurement, and from the second cycle after a rejected
    count is returned. A measurement that computes no step drops the request
-   within 48 cycles of the last response beat of the second MRR.
+   within ``48 * NUM_CH`` cycles of the last response beat of the second MRR.
+
+Starts and reads of different channels take turns on the command port, one
+at a time, and their order between channels is free. The commands of one
+channel keep the order above, and the channel's two MRRs follow each other
+with no command of another channel between them. Each command is first
+offered in a cycle in which the window of its channel is open, and then
+stays on offer until it is taken. Conversions of different channels are
+done one at a time.
 
 A measurement also ends, without flag, when the window of ``c`` has been
 closed for ``max(TPHYUPD_RESP, 1) + 2`` consecutive cycles. By then the
 request has timed out (see Update windows). A read not yet finished is
 cancelled: a command already on offer stays on offer until it is taken, no
-further command follows, and the responses it is owed are consumed and
-dropped. Write steps already computed stay pending. The channel is measured
-again when it is next due, so a controller that withholds
-``dfi_phyupd_ack`` sees one request per interval.
+further command of that measurement follows, and the responses it is owed
+are consumed and dropped. Write steps already computed stay pending. The
+channel is measured again when it is next due, so a controller that
+withholds ``dfi_phyupd_ack`` sees one request per interval. The other
+channels' measurements go on.
 
 Check and conversion
 ~~~~~~~~~~~~~~~~~~~~
