@@ -1153,6 +1153,9 @@ module mrw_tb
   `include "mrw_tb_train.svh"
   `include "mrw_tb_review.svh"
   `include "mrw_tb_drift.svh"
+  `include "mrw_tb_track.svh"
+  `include "mrw_tb_range.svh"
+  `include "mrw_tb_mut.svh"
 
   // ---------------------------------------------------------------------
   // TEST CONTROL
@@ -1255,21 +1258,17 @@ module mrw_tb
       "gate_train":    test_gate_train();
       "freq_change":   test_freq_change();
       default: begin
-        bit ran_fault;
-        bit ran_corner;
-        bit ran_extra;
-        bit ran_train;
-        bit ran_review;
-        bit ran_drift;
-        fault_tests(test_name, ran_fault);
-        if (!ran_fault) corner_tests(test_name, ran_corner);
-        if (!ran_fault && !ran_corner) extra_tests(test_name, ran_extra);
-        if (!ran_fault && !ran_corner && !ran_extra) train_tests(test_name, ran_train);
-        if (!ran_fault && !ran_corner && !ran_extra && !ran_train) review_tests(test_name, ran_review);
-        if (!ran_fault && !ran_corner && !ran_extra && !ran_train && !ran_review)
-          drift_tests(test_name, ran_drift);
-        if (!ran_fault && !ran_corner && !ran_extra && !ran_train && !ran_review && !ran_drift)
-          fail($sformatf("unknown test %s", test_name));
+        bit ran;
+        fault_tests(test_name, ran);
+        if (!ran) corner_tests(test_name, ran);
+        if (!ran) extra_tests(test_name, ran);
+        if (!ran) train_tests(test_name, ran);
+        if (!ran) review_tests(test_name, ran);
+        if (!ran) drift_tests(test_name, ran);
+        if (!ran) track_tests(test_name, ran);
+        if (!ran) range_tests(test_name, ran);
+        if (!ran) mut_tests(test_name, ran);
+        if (!ran) fail($sformatf("unknown test %s", test_name));
       end
     endcase
     repeat (10) @(posedge clk);
