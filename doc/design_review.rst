@@ -46,7 +46,7 @@ or says that none does yet.
    * - DR-06
      - high
      - A queued scrub write-back restores a word's old value after a delta has changed it.
-     - Corrections are written in place in the same cycle,   C other writes win, modifying writes start from the corrected value.
+     - Corrections are written in place in the same cycle, other writes win, modifying writes start from the corrected value.
      - ``sbe_on_write``, ``fault_store_single``
    * - DR-07
      - high
