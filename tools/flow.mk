@@ -51,20 +51,22 @@ flow-elab-macros:
 	$(call syn_lint_run,$(ELAB_MACRO_LOG),macro build,+define+MRW_MACROS $(addprefix --ours ,$(RAM_MODELS)))
 
 # ONE SIMULATION RUN
-# Set by the caller: TB, NAME, SEED, LOG, and optionally RANDINIT=1, PARAMS (name=value
-# list for the testbench top), PLUSARGS and C_FILES.
+# Set by the caller: TB, NAME, SEED, LOG, and optionally RANDINIT=1, MACROS=1 (shadow
+# banks on the SRAM model), PARAMS (name=value list for the testbench top), PLUSARGS and
+# C_FILES.
 SIM_RANDINIT    = $(if $(filter 1,$(RANDINIT)),--two-state=random:$(SEED) --two-state-module $(RANDINIT_MODULE))
+SIM_MACROS      = $(if $(filter 1,$(MACROS)),+define+MRW_MACROS $(RAM_MODELS))
 
 .PHONY: sim-run
 sim-run:
 	@$(call require_tool,$(SIM_TOOL))
-	$(SIM_TOOL) sim -f $(RTL_F) -f $(TB_DIR)/$(TB).f $(C_FILES) --top $(TB) --seed $(SEED) \
+	$(SIM_TOOL) sim $(SIM_MACROS) -f $(RTL_F) -f $(TB_DIR)/$(TB).f $(C_FILES) --top $(TB) --seed $(SEED) \
 	  $(SIM_RANDINIT) $(addprefix -G,$(PARAMS)) +TEST=$(NAME) +SEED=$(SEED) $(PLUSARGS)
 
 # VERILATOR BUILD AND RUN
-# Set by the caller: TB, VLT_DIR, PARAMS, C_FILES for the build, and NAME, SEED,
-# RANDINIT, PLUSARGS for the run. Unknown values start random so that randinit
-# lines can choose the seed at run time.
+# Set by the caller: TB, VLT_DIR, PARAMS, C_FILES and optionally MACROS=1 for the
+# build, and NAME, SEED, RANDINIT, PLUSARGS for the run. Unknown values start random so
+# that randinit lines can choose the seed at run time.
 # The C++ of the eye search testbench took near 8 minutes to compile at the default
 # -Os and 45 s at -O0, while the runs take seconds, so the model is built at -O0.
 VLT_BUILD_JOBS  ?= 2
@@ -76,7 +78,7 @@ VLT_RANDINIT    = $(if $(filter 1,$(RANDINIT)),+verilator+rand+reset+2,+verilato
 .PHONY: vlt-build vlt-run
 vlt-build:
 	@$(call require_tool,$(VERILATOR))
-	$(VERILATOR) $(VLT_OPTS) rtl/lint/verilator.vlt -f $(RTL_F) -f $(TB_DIR)/$(TB).f $(C_FILES) \
+	$(VERILATOR) $(VLT_OPTS) rtl/lint/verilator.vlt $(SIM_MACROS) -f $(RTL_F) -f $(TB_DIR)/$(TB).f $(C_FILES) \
 	  --top-module $(TB) $(addprefix -G,$(PARAMS)) --Mdir $(VLT_DIR) -o $(TB)
 
 vlt-run:

@@ -25,6 +25,7 @@ class TestLine:
     xfail: bool = False
     vlt: bool = False
     randinit: bool = False
+    macros: bool = False
     plusargs: list = field(default_factory=list)
     params: list = field(default_factory=list)
 
@@ -41,6 +42,11 @@ class Run:
 
 class ListError(Exception):
     pass
+
+
+def test_label(test):
+    """Name of a line in the summary; a macro-build run carries a suffix."""
+    return f"{test.name}.macros" if test.macros else test.name
 
 
 def parse_list(path, seen=None):
@@ -81,6 +87,8 @@ def parse_list(path, seen=None):
                     test.vlt = True
                 elif flag == "randinit":
                     test.randinit = True
+                elif flag == "macros":
+                    test.macros = True
                 elif PLUSARG_RE.match(flag):
                     test.plusargs.append(flag)
                 elif PARAM_RE.match(flag):
@@ -90,9 +98,13 @@ def parse_list(path, seen=None):
             # Verilator takes seed 0 as a request for a fresh random seed
             if test.vlt and test.seed == 0:
                 raise ListError(f"{where}: a vlt line needs a seed above 0 to be repeatable")
-            key = (name, test.seed)
+            # The coverage runs build every vlt line without the SRAM model, so a macro
+            # line runs under the simulator only
+            if test.vlt and test.macros:
+                raise ListError(f"{where}: a macros line cannot also be a vlt line")
+            key = (test_label(test), test.seed)
             if key in seen:
-                raise ListError(f"{where}: '{name}' with seed {test.seed} is listed twice")
+                raise ListError(f"{where}: '{key[0]}' with seed {test.seed} is listed twice")
             seen.add(key)
             tests.append(test)
     return tests
@@ -194,7 +206,8 @@ def main():
 
     runs = []
     for test in tests:
-        runs.append(Run(test, test.name, os.path.join(args.out, f"{test.name}_{test.seed}.log"), False))
+        label = test_label(test)
+        runs.append(Run(test, label, os.path.join(args.out, f"{label}_{test.seed}.log"), False))
         if test.vlt:
             label = f"{test.name}.vlt"
             runs.append(Run(test, label, os.path.join(args.out, f"{label}_{test.seed}.log"), True))
@@ -228,7 +241,8 @@ def main():
     def execute(run):
         test = run.test
         variables = {**common, "TB": test.tb, "NAME": test.name, "SEED": str(test.seed),
-                     "RANDINIT": "1" if test.randinit else "", "PLUSARGS": " ".join(test.plusargs),
+                     "RANDINIT": "1" if test.randinit else "", "MACROS": "1" if test.macros else "",
+                     "PLUSARGS": " ".join(test.plusargs),
                      "PARAMS": " ".join(test.params)}
         tb_list = f"{args.tb_dir}/{test.tb}.f"
         if not os.path.isfile(tb_list):
