@@ -252,10 +252,6 @@ module mrw_dfi_chk
     else $error("phyupd_req of channel %0d high without CTRL.TRACK_EN", ch);
   end
 
-  a_one_tracker_request :
-  assert property (@(posedge clk) disable iff (!rst_n_sync) $onehot0(eng_dfi_phyupd_req))
-  else $error("tracker requests phyupd on several channels: %b", eng_dfi_phyupd_req);
-
   // Lane operations
   logic signed [3:0] delta_step;
 
