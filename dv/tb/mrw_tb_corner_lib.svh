@@ -122,10 +122,14 @@ int   corner_shadow_mask;
 
 for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_corner_shadow
   always @(corner_shadow_ev) begin
+`ifndef MRW_MACROS
     if (corner_shadow_ch == gch)
       dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[corner_shadow_index] =
         dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[corner_shadow_index] ^
         TRIM_CW_W'(corner_shadow_mask);
+`else
+    fail("shadow RAM backdoor not available in the macro build");
+`endif
   end
 end
 

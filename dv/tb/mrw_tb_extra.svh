@@ -60,8 +60,12 @@ event                 extra_mem_ev;
 
 for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_extra_mem
   always @(extra_mem_ev) begin
+`ifndef MRW_MACROS
     for (int i = 0; i < NUM_FSP * SLOTS; i++)
       extra_mem[gch][i] = dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[i];
+`else
+    fail("shadow RAM backdoor not available in the macro build");
+`endif
   end
 end
 

@@ -315,9 +315,13 @@ int   fx_shadow_addr;
 for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_fx_shadow
   always @(fx_shadow_ev) begin
     if (fx_shadow_ch == gch) begin
+`ifndef MRW_MACROS
       fx_flip_value = dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[fx_shadow_addr] ^
             fx_flip_value;
       dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[fx_shadow_addr] = fx_flip_value;
+`else
+      fail("shadow RAM backdoor not available in the macro build");
+`endif
     end
   end
 end

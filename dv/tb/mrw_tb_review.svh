@@ -92,7 +92,11 @@
     assign rv_ram_addr[gch]  = int'(dut.u_trim_store.g_bank[gch].u_ram.ram_addr);
     assign rv_ram_wdata[gch] = 22'(dut.u_trim_store.g_bank[gch].u_ram.ram_wdata);
     always @(rv_mem_ev) begin
+`ifndef MRW_MACROS
       if (rv_mem_ch == gch) rv_mem_word = 22'(dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[rv_mem_index]);
+`else
+      fail("shadow RAM backdoor not available in the macro build");
+`endif
     end
   end
 
