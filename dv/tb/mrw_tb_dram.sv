@@ -109,11 +109,15 @@ module mrw_tb_dram
   logic   [UNITS-1:0]  fifo_bad          [NUM_CH];
   int                  fifo_jitter       [NUM_CH]       [UNITS];
   longint              osc_k;
-  int                  rate_mts;
+  int                  rate_mts;         // data rate of the active set point, set by the test
 
   // CHANNEL GEOMETRY
   // Positions are linear taps. Unit windows are [C - H(v), C + H(v)] with
   // H(v) = max(0, H0 - floor(|v - VOPT| * SLOPE / 16)); H(v) = 0 means no eye.
+  // Skews, eye widths, slopes, jitter and the write DQS-to-DQ delay are drawn in taps at
+  // 4266 MT/s and held in picoseconds, so at_rate gives them in taps of the active rate.
+  // The gate window stays in taps at every rate, because the read latency and preamble
+  // it follows are counted in clock periods.
   int unsigned         channel_seed      [NUM_CH];
   int                  ca_c              [NUM_CH];
   int                  ca_h0             [NUM_CH];
@@ -257,6 +261,15 @@ module mrw_tb_dram
     draw_channel(ch, seed);
   endfunction
 
+  // Taps at 4266 MT/s to taps at rate_mts, rounded half away from zero. A tap is
+  // 1e6 / (rate * T) ps long, so the count scales with the rate, and it is exact at 4266.
+  function automatic int at_rate(int taps);
+    longint scaled;
+    scaled = longint'(taps < 0 ? -taps : taps) * longint'(rate_mts) * 2 + 4266;
+    scaled = scaled / (2 * 4266);
+    return (taps < 0) ? -int'(scaled) : int'(scaled);
+  endfunction
+
   function automatic int half_width(int h0, int vopt, int slope, int vref);
     int distance;
     int h;
@@ -273,16 +286,17 @@ module mrw_tb_dram
     int h;
     case (step)
       0: begin
-        centre = ca_c[ch];
-        h = half_width(ca_h0[ch], ca_vopt[ch], ca_slope[ch], vref);
+        centre = at_rate(ca_c[ch]);
+        h = half_width(at_rate(ca_h0[ch]), ca_vopt[ch], at_rate(ca_slope[ch]), vref);
       end
       3: begin
-        centre = rd_c[ch][unit];
-        h = half_width(rd_h0[ch][unit], rd_vopt[ch][unit/8], rd_slope[ch][unit/8], vref);
+        centre = at_rate(rd_c[ch][unit]);
+        h = half_width(at_rate(rd_h0[ch][unit]), rd_vopt[ch][unit/8], at_rate(rd_slope[ch][unit/8]),
+                       vref);
       end
       default: begin
-        centre = wr_c[ch][unit] + wr_drift();
-        h = half_width(wr_h0[ch][unit], wr_vopt[ch], wr_slope[ch], vref);
+        centre = at_rate(wr_c[ch][unit]) + wr_drift();
+        h = half_width(at_rate(wr_h0[ch][unit]), wr_vopt[ch], at_rate(wr_slope[ch]), vref);
       end
     endcase
     lo = centre - h;
@@ -298,7 +312,9 @@ module mrw_tb_dram
   endfunction
 
   function automatic int draw_jitter(int ch);
-    return $urandom_range(2 * jitter[ch]) - jitter[ch];
+    int j;
+    j = at_rate(jitter[ch]);
+    return $urandom_range(2 * j) - j;
   endfunction
 
   // Drift in taps at the current cycle
@@ -434,10 +450,9 @@ module mrw_tb_dram
     if (addr === tb_dram_mrt_addr[MRT_WL_EXIT]) wl_mode[c] = 0;
   endfunction
 
-  // Write DQS-to-DQ delay in taps at the data rate of the active set point; d0 is drawn
-  // at 4266 MT/s and a tap is longer at a lower rate
+  // Write DQS-to-DQ delay in taps at the data rate of the active set point
   function automatic longint dqs2dq_taps(int c);
-    return longint'(tdqs2dq[c]) * longint'(rate_mts) / 4266;
+    return longint'(at_rate(tdqs2dq[c]));
   endfunction
 
   // Oscillator count of the current write DQS-to-DQ delay, rounded
@@ -521,7 +536,7 @@ module mrw_tb_dram
           for (int lane = 0; lane < L; lane++) begin
             int phase;
             phase = word_linear(trim_wl_dqs[(c*L+lane)*16+:16], "WL DQS trim") + draw_jitter(c) -
-                wl_e[c][lane];
+                at_rate(wl_e[c][lane]);
             phase = ((phase % (2 * T)) + 2 * T) % (2 * T);
             pass[lane] = (phase < T);
             rsp.data[0][lane*64+:64] = pass[lane] ? '1 : '0;
