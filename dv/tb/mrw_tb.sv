@@ -245,6 +245,9 @@ module mrw_tb
   bit                     freq_hs;
   bit                     prev_complete;
   logic      [NUM_CH-1:0] prev_phyupd_req;
+  logic      [NUM_CH-1:0] prev_ctrlupd_req;
+  logic      [NUM_CH-1:0] prev_ctrlupd_ack;
+  logic      [NUM_CH-1:0] ctrlupd_acked;    // the request in progress has had its acknowledge
   bit                     traffic_stop;
   bit                     sb_abort;
   bit                     sb_done;
@@ -455,7 +458,11 @@ module mrw_tb
         fail("command payload unknown with cmd_req_valid");
       if (!fault_expected && fault !== 1'b0) fail("fault raised");
       if (dfi_phyupd_type !== '0) fail("dfi_phyupd_type not zero");
-      if ((dfi_ctrlupd_ack & ~dfi_ctrlupd_req) != '0) fail("dfi_ctrlupd_ack without a request");
+      // The acknowledge is a flop, so it may stay high for the first cycle without the request
+      if ((dfi_ctrlupd_ack & ~prev_ctrlupd_req) != '0)
+        fail("dfi_ctrlupd_ack without a request in the cycle before");
+      if ((dfi_ctrlupd_ack & ~prev_ctrlupd_ack & ctrlupd_acked) != '0)
+        fail("dfi_ctrlupd_ack raised a second time for one request");
       if (!ctrl_track_en && (dfi_phyupd_req & ~prev_phyupd_req) != '0)
         fail("dfi_phyupd_req raised with CTRL.TRACK_EN clear");
       if (!fault_expected && dut.ls_safe_mismatch === 1'b1) fail("lockstep mismatch");
@@ -489,8 +496,11 @@ module mrw_tb
 
       if (irq !== 1'b0 && irq !== 1'b1) fail("irq unknown");
     end
-    prev_complete   <= (dfi_init_complete === 1'b1);
-    prev_phyupd_req <= dfi_phyupd_req;
+    prev_complete    <= (dfi_init_complete === 1'b1);
+    prev_phyupd_req  <= dfi_phyupd_req;
+    prev_ctrlupd_req <= rst_n ? dfi_ctrlupd_req : '0;
+    prev_ctrlupd_ack <= rst_n ? dfi_ctrlupd_ack : '0;
+    ctrlupd_acked    <= rst_n ? (ctrlupd_acked | dfi_ctrlupd_ack) & dfi_ctrlupd_req : '0;
   end
 
   // PHY update grant
@@ -1221,6 +1231,9 @@ module mrw_tb
     freq_hs            = 0;
     prev_complete      = 0;
     prev_phyupd_req    = '0;
+    prev_ctrlupd_req   = '0;
+    prev_ctrlupd_ack   = '0;
+    ctrlupd_acked      = '0;
     traffic_stop       = 0;
     sb_abort           = 0;
     sb_done            = 0;
