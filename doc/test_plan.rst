@@ -203,12 +203,22 @@ train_restore         Switches among four trained set points: every restore MRW,
                       device's CA and write Vrefs, the restored words (DR-03);
                       with ``+DRIFT=1`` the delays drift between switches, so
                       the closing pass has to move the words.
-drift_residual        Oscillator and gate tracking under a drift of 1 tap per
-                      20,000 cycles of the write DQS-to-DQ delay and of the gate
-                      window for 200,000 cycles: every write DQ and gate word
-                      within 3 taps of its trained value plus the drift, at the
-                      default build, NUM_CH 4, and TAPS_PER_UI 256 at 4266 and
-                      533 MT/s (the device's delay in taps follows the rate).
+drift_residual        A drift of 1 tap per 20,000 cycles of the write DQS-to-DQ
+                      delay and of the gate window, started before
+                      ``dfi_init_start``, through the training (checked against
+                      the model) and 400,000 cycles of oscillator and gate
+                      tracking, with phyupd windows granted and ctrlupd windows
+                      offered: in every cycle from the rise of
+                      ``dfi_init_complete``, every write DQ and gate trim on the
+                      bus within 3 taps of the C routine's true centre plus the
+                      device's drift in that cycle. It runs at the default
+                      build, NUM_CH 4, and TAPS_PER_UI 256 at 4266 and 533 MT/s.
+                      At 533 MT/s the C routine gets the channel in taps of that
+                      rate, and the scan step follows the rate.
+drift_follow          Tracking alone: the same drift started when training ends,
+                      every write DQ and gate word within 3 taps of its trained
+                      value plus the drift, sampled every 4,096 cycles for
+                      200,000 cycles, at the same builds.
 train_time            Initial training of one set point in the default build
                       within 600,000 DFI cycles, counted from the rise of
                       ``dfi_init_start`` to the rise of ``dfi_init_complete``.
@@ -235,6 +245,38 @@ the first. Worst errors of the other channels were
 2 taps on 45 channels, 1 tap or less on the rest. The 100 runs took 178,300
 to 385,448 DFI cycles per training (median 263,328) against the limit of
 600,000, and ``train_time`` (``make test``) measured 210,280 cycles for seed 1.
+
+``drift_residual`` misses its target of 3 taps in three of the four builds,
+and those lines stay in the list as known failures. The figures of
+``make test`` (list ``dv/tests/train.txt``, seeds 1, 2, 3 and 5) are below,
+in taps, as the worst over the run and, after the slash, the worst over its
+second half.
+
+========================== ============= ============= ======
+Build                      Write DQ      Gate          Result
+========================== ============= ============= ======
+default                    3.0 / 3.0     4.0 / 2.5     missed
+NUM_CH 4                   3.0 / 3.0     11.5 / 2.5    missed
+TAPS_PER_UI 256, 4266 MT/s 6.0 / 5.0     11.0 / 2.5    missed
+TAPS_PER_UI 256, 533 MT/s  2.0 / 1.0     3.0 / 2.5     met
+========================== ============= ============= ======
+
+Every worst figure falls in the cycle ``dfi_init_complete`` rises, and the
+words then equal the model's training result. The gate's miss comes from
+the closing pass, whose fine re-centre scans one UI either side of the gate
+word. When the window's half width plus the drift since the gate step
+reaches a UI, the far edge lies beyond the scan, the scan's last position
+is taken as the edge, and the gate keeps about half the drift. Gate windows
+are drawn 5T/4 to 2T wide, so a drift of 3T/8 is covered at best and none
+at 2T. Gate tracking then takes the rest up within the run. The write DQ
+miss at TAPS_PER_UI 256 is kept by oscillator tracking, which follows only
+changes of the delay: the write eye search leaves 3 taps without drift on
+the same channel (4 taps with it), the drift between the channel's
+closing-pass measurement and ``dfi_init_complete`` adds 2 taps until the
+first tracking step, and whole-tap drift steps between measurements add up
+to 1 tap. The closing pass moved every channel's write DQ words by exactly
+the drift since its oscillator step. ``drift_follow`` stays within 1 tap
+(write DQ) and 2 taps (gate) in every build.
 
 The main cases also run without the oscillator step (``+STEPS=7f``) and
 with the 1D steps only (``+STEPS=2f``), so a failure can be placed in a step.

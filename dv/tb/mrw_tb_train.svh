@@ -808,10 +808,11 @@
     end
   endtask
 
-  // Tracking under a drift of the write DQS-to-DQ delay and of the read gate: every
-  // write DQ word's and gate word's move since training against the device model's
-  // drift, sampled every 4,096 cycles
-  task automatic test_drift_residual(int step_en);
+  // Tracking alone under a drift of the write DQS-to-DQ delay and of the read gate that
+  // starts when training ends: every write DQ word's and gate word's move since training
+  // against the device model's drift, sampled every 4,096 cycles. Training misses and
+  // drift during training are left out, so a tracking fault shows here on its own.
+  task automatic test_drift_follow(int step_en);
     int     drift_cycles;
     int     run_cycles;
     int     trained [NUM_CH][8*L];
@@ -904,6 +905,429 @@
     repeat (200) @(posedge clk);
     ctrl_track_en = 0;
     allowed_ops   = '0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // DRIFT RESIDUAL
+  // ---------------------------------------------------------------------
+  // Controller of ctrlupd windows for the gate steps, offered only with the handshake idle
+  bit tr_ctrlupd_on;
+  int tr_upd_wait  [NUM_CH];
+  int tr_upd_hold  [NUM_CH];
+  bit tr_upd_acked [NUM_CH];
+
+  always @(negedge clk) begin
+    if (tr_ctrlupd_on) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (dfi_ctrlupd_req[ch] !== 1'b1) begin
+          if (tr_upd_wait[ch] > 0) begin
+            tr_upd_wait[ch]--;
+          end else if (dfi_init_complete === 1'b1 && dfi_init_start !== 1'b1) begin
+            dfi_ctrlupd_req[ch] <= 1'b1;
+            tr_upd_hold[ch]  = $urandom_range(120, 16);
+            tr_upd_acked[ch] = 0;
+          end
+        end else begin
+          if (dfi_ctrlupd_ack[ch] === 1'b1) tr_upd_acked[ch] = 1;
+          if (tr_upd_hold[ch] > 0) tr_upd_hold[ch]--;
+          if ((tr_upd_acked[ch] && dfi_ctrlupd_ack[ch] !== 1'b1) || tr_upd_hold[ch] == 0) begin
+            dfi_ctrlupd_req[ch] <= 1'b0;
+            tr_upd_wait[ch] = $urandom_range(2000, 200);
+          end
+        end
+      end
+    end
+  end
+
+  // Residual monitor. From the cycle dfi_init_complete is first high, every write DQ and
+  // gate trim on the bus is compared with its true centre plus the device model's drift in
+  // that cycle. The residuals change only with the bus or the drift, so they are worked
+  // out again only then.
+  bit     rs_on;
+  bit     rs_started;
+  longint rs_first_cycle;
+  longint rs_cycles;
+  real    rs_wr_centre   [NUM_CH][8*L];
+  real    rs_gate_centre [NUM_CH][L];
+  int     rs_gate_width  [NUM_CH][L];
+  logic [NUM_LANES*128-1:0] rs_prev_wr;
+  logic [ NUM_LANES*16-1:0] rs_prev_gate;
+  logic [NUM_LANES*128-1:0] rs_trained_wr;
+  logic [ NUM_LANES*16-1:0] rs_trained_gate;
+  int     rs_prev_wr_drift;
+  int     rs_prev_gate_drift;
+  int     rs_start_wr_drift;
+  int     rs_osc_starts  [NUM_CH];
+  int     rs_bus_moves;
+  longint rs_run_cycles;
+
+  // Worst figures per kind (0 write DQ, 1 gate): at dfi_init_complete, over the run, and over
+  // the second half of the run, once tracking has taken up what training left
+  longint rs_settle_cycle;
+  real    rs_at_complete [2];
+  real    rs_worst       [2];
+  real    rs_settled     [2];
+  string  rs_where       [2];
+  longint rs_worst_cycle [2];
+
+  function automatic real rs_abs(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic int rs_wr_linear(logic [NUM_LANES*128-1:0] bus, int ch, int unit);
+    return linear_of(bus[(ch*8*L+unit)*16+:16]);
+  endfunction
+
+  function automatic int rs_gate_linear(logic [NUM_LANES*16-1:0] bus, int ch, int lane);
+    return linear_of(bus[(ch*L+lane)*16+:16]);
+  endfunction
+
+  function automatic void rs_measure(bit first);
+    int wr_drift;
+    int gate_drift;
+    wr_drift   = dram.wr_drift();
+    gate_drift = dram.gate_drift();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int unit = 0; unit < 8 * L; unit++) begin
+        real residual;
+        residual = rs_abs(real'(rs_wr_linear(trim_wr_dq, ch, unit)) -
+                          (rs_wr_centre[ch][unit] + real'(wr_drift)));
+        if (first && residual > 2.0)
+          $display("ch %0d DQ %0d at dfi_init_complete: write DQ %0d, true centre %.1f plus drift %0d",
+                   ch, unit, rs_wr_linear(trim_wr_dq, ch, unit), rs_wr_centre[ch][unit], wr_drift);
+        if (first && residual > rs_at_complete[0]) rs_at_complete[0] = residual;
+        if (cycle >= rs_settle_cycle && residual > rs_settled[0]) rs_settled[0] = residual;
+        if (residual > rs_worst[0]) begin
+          rs_worst[0]       = residual;
+          rs_worst_cycle[0] = cycle;
+          rs_where[0]       = $sformatf("ch %0d DQ %0d", ch, unit);
+        end
+      end
+      for (int lane = 0; lane < L; lane++) begin
+        real residual;
+        residual = rs_abs(real'(rs_gate_linear(trim_gate, ch, lane)) -
+                          (rs_gate_centre[ch][lane] + real'(gate_drift)));
+        if (first)
+          $display("ch %0d lane %0d at dfi_init_complete: gate %0d, true centre %.1f of a window %0d taps wide, plus drift %0d",
+                   ch, lane, rs_gate_linear(trim_gate, ch, lane), rs_gate_centre[ch][lane],
+                   rs_gate_width[ch][lane], gate_drift);
+        if (first && residual > rs_at_complete[1]) rs_at_complete[1] = residual;
+        if (cycle >= rs_settle_cycle && residual > rs_settled[1]) rs_settled[1] = residual;
+        if (residual > rs_worst[1]) begin
+          rs_worst[1]       = residual;
+          rs_worst_cycle[1] = cycle;
+          rs_where[1]       = $sformatf("ch %0d lane %0d", ch, lane);
+        end
+      end
+    end
+    rs_prev_wr         = trim_wr_dq;
+    rs_prev_gate       = trim_gate;
+    rs_prev_wr_drift   = wr_drift;
+    rs_prev_gate_drift = gate_drift;
+  endfunction
+
+  // Write DQ words and drift at the oscillator step of every channel, and the drift at its
+  // closing-pass measurement, so a miss at dfi_init_complete can be split into what the
+  // write eye search left and what the closing pass moved
+  int rs_train_osc [NUM_CH];
+  int rs_base_drift[NUM_CH];
+  int rs_close_drift[NUM_CH];
+  int rs_base_wr   [NUM_CH][8*L];
+
+  function automatic void rs_training_report();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      real worst;
+      real sum;
+      int  move;
+      if (rs_train_osc[ch] < 2) begin
+        $display("ch %0d: %0d OSC_START commands in training, expected the step's and the closing pass's",
+                 ch, rs_train_osc[ch]);
+        continue;
+      end
+      worst = 0.0;
+      sum   = 0.0;
+      for (int unit = 0; unit < 8 * L; unit++) begin
+        real error;
+        error = real'(rs_base_wr[ch][unit]) - (rs_wr_centre[ch][unit] + real'(rs_base_drift[ch]));
+        sum += error;
+        if (rs_abs(error) > worst) worst = rs_abs(error);
+      end
+      move = rs_wr_linear(trim_wr_dq, ch, 0) - rs_base_wr[ch][0];
+      $display("ch %0d write DQ: at the oscillator step (drift %0d) worst %.1f taps and mean %.2f taps from the true centres; the closing pass moved DQ 0 by %0d taps for a drift of %0d",
+               ch, rs_base_drift[ch], worst, sum / real'(8 * L), move,
+               rs_close_drift[ch] - rs_base_drift[ch]);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rs_on && rst_n && dfi_init_complete !== 1'b1 && cmd_req_valid === 1'b1 &&
+        cmd_req_ready === 1'b1 && cmd_req_op == CMD_OSC_START && int'(cmd_req_ch) < NUM_CH) begin
+      int ch;
+      ch = int'(cmd_req_ch);
+      if (rs_train_osc[ch] == 0) begin
+        rs_base_drift[ch] = dram.wr_drift();
+        for (int unit = 0; unit < 8 * L; unit++) rs_base_wr[ch][unit] = rs_wr_linear(trim_wr_dq, ch, unit);
+      end else begin
+        rs_close_drift[ch] = dram.wr_drift();
+      end
+      rs_train_osc[ch]++;
+    end
+    if (rs_on && rst_n && dfi_init_complete === 1'b1) begin
+      if (!rs_started) begin
+        rs_started          = 1;
+        rs_first_cycle      = cycle;
+        rs_settle_cycle     = cycle + rs_run_cycles / 2;
+        rs_trained_wr       = trim_wr_dq;
+        rs_trained_gate     = trim_gate;
+        rs_start_wr_drift   = dram.wr_drift();
+        rs_training_report();
+        rs_measure(1);
+      end else if (cycle == rs_settle_cycle || trim_wr_dq !== rs_prev_wr || trim_gate !== rs_prev_gate ||
+                   dram.wr_drift() != rs_prev_wr_drift || dram.gate_drift() != rs_prev_gate_drift) begin
+        if (trim_wr_dq !== rs_prev_wr || trim_gate !== rs_prev_gate) rs_bus_moves++;
+        rs_measure(0);
+      end
+      rs_cycles++;
+      if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1 && cmd_req_op == CMD_OSC_START &&
+          int'(cmd_req_ch) < NUM_CH)
+        rs_osc_starts[int'(cmd_req_ch)]++;
+    end
+  end
+
+  // The device model holds the channel in picoseconds, so away from 4266 MT/s the C routine
+  // gets every scaled parameter in taps of the active rate. The gate window keeps its taps.
+  function automatic void rs_geometry_at_rate();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      mrw_model_chan_set(ch, GEO_CA_C, 0, dram.at_rate(dram.ca_c[ch]));
+      mrw_model_chan_set(ch, GEO_CA_H0, 0, dram.at_rate(dram.ca_h0[ch]));
+      mrw_model_chan_set(ch, GEO_CA_SLOPE, 0, dram.at_rate(dram.ca_slope[ch]));
+      for (int lane = 0; lane < L; lane++) begin
+        mrw_model_chan_set(ch, GEO_WL_E, lane, dram.at_rate(dram.wl_e[ch][lane]));
+        mrw_model_chan_set(ch, GEO_RD_SLOPE, lane, dram.at_rate(dram.rd_slope[ch][lane]));
+      end
+      for (int unit = 0; unit < 8 * L; unit++) begin
+        mrw_model_chan_set(ch, GEO_RD_C, unit, dram.at_rate(dram.rd_c[ch][unit]));
+        mrw_model_chan_set(ch, GEO_RD_H0, unit, dram.at_rate(dram.rd_h0[ch][unit]));
+        mrw_model_chan_set(ch, GEO_WR_C, unit, dram.at_rate(dram.wr_c[ch][unit]));
+        mrw_model_chan_set(ch, GEO_WR_H0, unit, dram.at_rate(dram.wr_h0[ch][unit]));
+      end
+      mrw_model_chan_set(ch, GEO_WR_SLOPE, 0, dram.at_rate(dram.wr_slope[ch]));
+      mrw_model_chan_set(ch, GEO_JITTER, 0, dram.at_rate(dram.jitter[ch]));
+      mrw_model_chan_set(ch, GEO_TDQS2DQ, 0, dram.at_rate(dram.tdqs2dq[ch]));
+    end
+  endfunction
+
+  // True centres of the C channel routine, from the channel parameters alone. The write eye
+  // centre is the same at every Vref code.
+  function automatic void rs_true_centres();
+    real centre[32];
+    int  open;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      open = mrw_model_true_centers(ch, 5, int'(dflt[0][KIND_WR_VREF][6:0]), centre);
+      for (int unit = 0; unit < 8 * L; unit++) rs_wr_centre[ch][unit] = centre[unit];
+      open = mrw_model_true_centers(ch, 2, 0, centre);
+      for (int lane = 0; lane < L; lane++) begin
+        int lo;
+        int hi;
+        void'(mrw_model_true_window(ch, 2, lane, 0, lo, hi));
+        rs_gate_centre[ch][lane] = centre[lane];
+        rs_gate_width[ch][lane]  = hi - lo + 1;
+        if (!open[lane]) fail($sformatf("ch %0d lane %0d: the C routine gives no gate window", ch, lane));
+      end
+    end
+  endfunction
+
+  // Drift of the write DQS-to-DQ delay and of the read gate, 1 tap per 20,000 cycles by
+  // default, from before dfi_init_start through training and a run with oscillator and
+  // gate tracking. Every write DQ and gate trim stays within 3 taps of its true centre
+  // plus the drift from the cycle dfi_init_complete rises on.
+  task automatic test_drift_residual(int step_en);
+    int          drift_cycles;
+    int          run_cycles;
+    int          rate;
+    int          interval;
+    int          window;
+    int          max_drift;
+    longint      osc_k;
+    longint      shortest;
+    longint      train_start;
+    longint      count;
+    logic [31:0] data;
+    string       kind_name [2];
+    kind_name    = '{"write DQ", "gate"};
+    drift_cycles = 20_000;
+    run_cycles   = 400_000;
+    void'($value$plusargs("DRIFT_CYCLES=%d", drift_cycles));
+    void'($value$plusargs("DRIFT_RUN=%d", run_cycles));
+    if (!$value$plusargs("RATE=%d", rate)) rate = 4266;
+    boot_train(1, step_en);
+    apb_write(fsp_addr(0, FSP_RATE), 32'(rate));
+    dram.rate_mts = rate;
+
+    // Scan step and minimum run follow the rate, as firmware would set them, so the scan
+    // spans the same time at every rate
+    if (rate != 4266) begin
+      int coarse;
+      rs_geometry_at_rate();
+      coarse = dram.at_rate((T / 8 > 0) ? T / 8 : 1);
+      if (coarse < 1) coarse = 1;
+      void'($value$plusargs("COARSE_STEP=%d", coarse));
+      tr_coarse_step[0] = coarse;
+      cfg_min_run[0]    = $urandom_range((coarse < 8) ? coarse : 8, 1);
+      apb_write(fsp_addr(0, FSP_EYE_CFG), {16'h0, 8'(cfg_min_run[0]), 8'(coarse)});
+      $display("set point 0 at %0d MT/s: S %0d F %0d", rate, coarse, cfg_min_run[0]);
+    end
+    rs_true_centres();
+
+    // K puts the count near 30,000 at the shortest drawn delay (3 UI at 4266 MT/s), so one
+    // count stays far below a tap
+    shortest = longint'(3 * T) * rate / 4266;
+    if (shortest < 1) shortest = 1;
+    osc_k = longint'(30_000) * shortest;
+    if (osc_k > 64'h00FF_FFFF) osc_k = 64'h00FF_FFFF;
+    apb_write(fsp_addr(0, FSP_OSC_K), 32'(osc_k));
+    dram.osc_k = osc_k;
+
+    // The plausibility window takes the count change of the whole drift of the test at the
+    // shortest delay, with training at its 600,000-cycle budget, so a rejected count
+    // points at the block and not at the setting
+    max_drift = (drift_cycles == 0) ? 0 : (600_000 + run_cycles) / drift_cycles;
+    if (max_drift < 0) begin
+      max_drift = 1 - max_drift;
+      count     = osc_k / ((shortest > max_drift) ? shortest - max_drift : 1) - osc_k / shortest;
+    end else begin
+      max_drift = max_drift + 1;
+      count     = osc_k / shortest - osc_k / (shortest + max_drift);
+    end
+    window = int'(count + count / 4 + 16);
+    if (window > 32'h7FFF) window = 32'h7FFF;
+    apb_write(16'(32'(REG_FSP2_BASE) + 32'hC), 32'(window));
+    apb_read(fsp_addr(0, FSP_TRACK_CFG), data);
+    interval = (data[15:0] == 0) ? 1 : int'(data[15:0]);
+    $display("rate %0d MT/s, OSC_K %0d, window %0d counts, interval %0d cycles, write DQS-to-DQ delay %0d taps on ch 0",
+             rate, osc_k, window, interval, dram.dqs2dq_taps(0));
+    if (run_cycles < 10 * interval)
+      fail($sformatf("run of %0d cycles is shorter than ten intervals of %0d", run_cycles, interval));
+
+    // Drift, gate monitor, tracking and the ctrlupd controller all start before
+    // dfi_init_start. Neither loop runs during the handshake.
+    for (int k = 0; k < 2; k++) begin
+      rs_at_complete[k] = 0.0;
+      rs_worst[k]       = 0.0;
+      rs_settled[k]     = 0.0;
+      rs_where[k]       = "";
+      rs_worst_cycle[k] = 0;
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      rs_osc_starts[ch] = 0;
+      rs_train_osc[ch]  = 0;
+      tr_upd_wait[ch]   = $urandom_range(2000, 200);
+    end
+    rs_bus_moves  = 0;
+    rs_cycles     = 0;
+    rs_run_cycles = run_cycles;
+    rs_started    = 0;
+    dram.start_drift(drift_cycles, drift_cycles);
+    dram.gate_monitor_on = 1;
+    tr_gate_monitor      = 1;
+    tr_ctrlupd_on        = 1;
+    ctrl_track_en        = 1;
+    apb_write(REG_CTRL, 32'h6);
+
+    // Training with the job scoreboard beside it
+    trim_wr_allowed = 1;
+    allowed_ops     = 16'h01FF;
+    load_default_words(0);
+    q_beat.delete();
+    q_rec.delete();
+    q_wr.delete();
+    fork
+      sb_job(0);
+    join_none
+    @(posedge clk);
+    // The controller's start is seen at the next rising edge
+    train_start = cycle + 1;
+    rs_on       = 1;
+    dfi_first_init(0, $urandom_range(20, 2));
+    trim_wr_allowed = 0;
+    allowed_ops     = (16'(1) << CMD_OSC_START) | (16'(1) << CMD_MRR);
+    repeat (4) @(posedge clk);
+    if (!sb_done && !sb_failed)
+      fail($sformatf("the job ended before the expected sequence, after %0d events", sb_events));
+    sb_abort = 1;
+    @(posedge clk);
+    sb_abort = 0;
+    if (sb_done && q_wr.size() != 0) fail($sformatf("%0d extra training writes", q_wr.size()));
+    $display("training of %0d DFI cycles under drift, %0d events matched, step errors 0x%02h, drift %0d taps at dfi_init_complete",
+             rs_first_cycle - train_start, sb_events, sb_step_err, rs_start_wr_drift);
+
+    // The words at dfi_init_complete are the model's training result
+    if (sb_done) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int unit = 0; unit < 8 * L; unit++) begin
+          int slot;
+          slot = (unit / 8) * SLOTS_PER_LANE + SLOT_WR_DQ0 + unit % 8;
+          if (rs_trained_wr[(ch*8*L+unit)*16+:16] !== 16'(mrw_model_job_word(ch, slot)))
+            fail($sformatf("ch %0d DQ %0d: write DQ word 0x%04h at dfi_init_complete, model 0x%04h",
+                           ch, unit, rs_trained_wr[(ch*8*L+unit)*16+:16], mrw_model_job_word(ch, slot)));
+        end
+        for (int lane = 0; lane < L; lane++) begin
+          int slot;
+          slot = lane * SLOTS_PER_LANE + SLOT_GATE;
+          if (rs_trained_gate[(ch*L+lane)*16+:16] !== 16'(mrw_model_job_word(ch, slot)))
+            fail($sformatf("ch %0d lane %0d: gate word 0x%04h at dfi_init_complete, model 0x%04h", ch,
+                           lane, rs_trained_gate[(ch*L+lane)*16+:16], mrw_model_job_word(ch, slot)));
+        end
+      end
+    end
+    apb_read(REG_IRQ_STATUS, data);
+    $display("IRQ_STATUS 0x%03h after training", data[8:0]);
+    if (data[8]) fail("oscillator count rejected in the closing pass, with the window over the whole drift");
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+
+    while (cycle < rs_first_cycle + longint'(run_cycles)) @(posedge clk);
+    rs_on = 0;
+    if (!rs_started) fail("no trim sampled after dfi_init_complete");
+
+    // The run is long enough, and nothing was rejected or timed out
+    apb_read(REG_IRQ_STATUS, data);
+    if (data[8]) fail("oscillator count rejected during the run, with the window over the whole drift");
+    if (data[4]) fail("phyupd request timed out with a controller that grants");
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      $display("ch %0d: %0d oscillator measurements", ch, rs_osc_starts[ch]);
+      if (rs_osc_starts[ch] < 10)
+        fail($sformatf("ch %0d: %0d oscillator measurements in the run, fewer than ten", ch,
+                       rs_osc_starts[ch]));
+    end
+    if (dram.wr_drift() - rs_start_wr_drift < 10)
+      fail($sformatf("drift of %0d taps in the run, fewer than 10", dram.wr_drift() - rs_start_wr_drift));
+
+    for (int k = 0; k < 2; k++) begin
+      $display("drift residual %s: worst %.1f taps (%s, %0d cycles after dfi_init_complete), %.1f taps at dfi_init_complete, %.1f taps over the second half of the run",
+               kind_name[k], rs_worst[k], rs_where[k], rs_worst_cycle[k] - rs_first_cycle,
+               rs_at_complete[k], rs_settled[k]);
+      if (rs_worst[k] > 3.0)
+        fail($sformatf("%s drift residual %.1f taps, above 3", kind_name[k], rs_worst[k]));
+    end
+    $display("drift residual: %0d cycles sampled, %0d bus moves, drift %0d taps in training and %0d in the run at 1 tap per %0d cycles",
+             rs_cycles, rs_bus_moves, rs_start_wr_drift, dram.wr_drift() - rs_start_wr_drift,
+             drift_cycles);
+
+    apb_write(REG_CTRL, 32'h0);
+    tr_ctrlupd_on        = 0;
+    dfi_ctrlupd_req      = '0;
+    tr_gate_monitor      = 0;
+    dram.gate_monitor_on = 0;
+    phy_gate_early       = '0;
+    phy_gate_late        = '0;
+    repeat (200) @(posedge clk);
+    ctrl_track_en = 0;
+    allowed_ops   = '0;
+    q_wr.delete();
+    q_cmd.delete();
+    q_gate.delete();
+    q_beat.delete();
+    q_rec.delete();
   endtask
 
   int tr_geometry_steps[3] = '{0, 3, 5};
@@ -1007,6 +1431,7 @@
       @(train_go_other);
       case (train_test)
         "dram_geometry": test_dram_geometry();
+        "drift_follow": test_drift_follow(train_steps_arg());
         default: test_drift_residual(train_steps_arg());
       endcase
       ->train_test_done;
@@ -1023,7 +1448,7 @@
     else if (name inside {"train_straddle", "train_narrow", "train_no_eye", "train_stall",
                           "train_switch", "train_restore"})
       ->train_go_cases;
-    else if (name inside {"dram_geometry", "drift_residual"})
+    else if (name inside {"dram_geometry", "drift_residual", "drift_follow"})
       ->train_go_other;
     else ran = 1'b0;
     if (ran) @(train_test_done);
