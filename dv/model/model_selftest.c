@@ -1459,6 +1459,93 @@ static void test_gate(void)
     }
 }
 
+/* Oscillator check and conversion, lane steps, votes and lane operations (Drift tracking) */
+#define TRACK_WR_DQ 8
+#define TRACK_GATE 17
+#define TRACK_WR_OFS 19
+#define TRACK_GATE_OFS 20
+#define TRACK_OSC_BASE 24
+
+static void test_track(void)
+{
+    int info[MRW_TRACK_INFO_COUNT];
+    int mask;
+    int base;
+    long long t;
+
+    mrw_model_build(2, 2, 64, 4);
+
+    /* K = 2^20: E(3600) = 74565, E(3500) = 76695, -2130 + 128 rounds down to -8 taps */
+    expect_int("n 3600 accepted", mrw_model_track_convert(0x100000, 3600, 0x8000 | 3500, 100, info), 0);
+    expect_int("E(n)", info[MRW_TRACK_EN], 74565);
+    expect_int("E(b)", info[MRW_TRACK_EB], 76695);
+    expect_int("desired -8", info[MRW_TRACK_DESIRED], -8);
+    expect_int("n 3400 accepted", mrw_model_track_convert(0x100000, 3400, 0x8000 | 3500, 100, info), 0);
+    expect_int("desired +9", info[MRW_TRACK_DESIRED], 9);
+    expect_int("n 3601 rejected", mrw_model_track_convert(0x100000, 3601, 0x8000 | 3500, 100, info), 1);
+    expect_int("n 3399 rejected", mrw_model_track_convert(0x100000, 3399, 0x8000 | 3500, 100, info), 1);
+    expect_int("n 0 rejected", mrw_model_track_convert(0x100000, 0, 0x8000 | 3500, 0x7FFF, info), 1);
+    expect_int("b 0 rejected", mrw_model_track_convert(0x100000, 5, 0x8000, 0x7FFF, info), 1);
+    expect_int("invalid baseline", mrw_model_track_convert(0x100000, 3500, 3500, 100, info), 1);
+
+    /* halves: K = 1 gives E(1) = 256 and E(2) = 128, so +0.5 tap rounds up, -0.5 tap to 0 */
+    mrw_model_track_convert(1, 1, 0x8002, 10, info);
+    expect_int("+0.5 tap", info[MRW_TRACK_DESIRED], 1);
+    mrw_model_track_convert(1, 2, 0x8001, 10, info);
+    expect_int("-0.5 tap", info[MRW_TRACK_DESIRED], 0);
+
+    /* lane steps from the offsets: desired -8 with offsets 0 and -5 */
+    mrw_model_track_config(0x02001000, 0x100000, 100);
+    mrw_model_track_set_word(1, TRACK_OSC_BASE, 0x8000 | 3500);
+    mrw_model_track_set_word(1, TRACK_WR_OFS, 0);
+    mrw_model_track_set_word(1, 32 + TRACK_WR_OFS, 0xFFFB);
+    mrw_model_track_set_word(1, TRACK_WR_DQ + 3, 0x0002);
+    mask = mrw_model_track_read(1, 3600 & 0xFF, 0x80 | (3600 >> 8), info);
+    expect_int("lanes with a step", mask, 3);
+    expect_int("lane 0 step", mrw_model_track_pending(1, 0, 0), -4);
+    expect_int("lane 1 step", mrw_model_track_pending(1, 1, 0), -3);
+    expect_int("lane 0 applied", mrw_model_track_apply(1, 0, 0, 10), -4);
+    expect_int("lane 0 bit 3 saturates at 0", mrw_model_track_word(1, TRACK_WR_DQ + 3), 0);
+    expect_int("lane 0 bit 0 moved", mrw_model_track_word(1, TRACK_WR_DQ), 0);
+    expect_int("lane 0 offset", mrw_model_track_word(1, TRACK_WR_OFS), 0xFFFC);
+    expect_int("saturation flag", mrw_model_track_flags(), 2);
+    expect_int("nothing left on lane 0", mrw_model_track_apply(1, 0, 0, 11), 0);
+    mrw_model_track_start(1);
+    expect_int("start drops lane 1", mrw_model_track_pending(1, 1, 0), 0);
+    /* the next read makes up the rest: -8 - (-4) */
+    mrw_model_track_read(1, 3600 & 0xFF, 3600 >> 8, info);
+    expect_int("lane 0 rest", mrw_model_track_pending(1, 0, 0), -4);
+    expect_int("lane 1 rest", mrw_model_track_pending(1, 1, 0), -3);
+    expect_int("reject", mrw_model_track_read(1, 0, 0, info), -1);
+    expect_int("reject flag", mrw_model_track_flags() & 1, 1);
+
+    /* votes: seven late, one early, two late reach +8; lane 1 of channel 0 is bit 1 */
+    mrw_model_build(2, 2, 64, 4);
+    base = 0x0205;
+    mrw_model_track_set_word(0, 32 + TRACK_GATE, base);
+    for (t = 0; t < 7; t++)
+        expect_int("no step below 8", mrw_model_track_gate_cycle(t, 1, 0, 0x2), 0);
+    mrw_model_track_gate_cycle(7, 1, 0x2, 0);
+    mrw_model_track_gate_cycle(8, 1, 0x2, 0x2);
+    expect_int("both cancel", mrw_model_track_vote(0, 1), 6);
+    mrw_model_track_gate_cycle(9, 1, 0, 0x2);
+    expect_int("step at +8", mrw_model_track_gate_cycle(10, 1, 0, 0x2), 0x2);
+    expect_int("pending +1", mrw_model_track_pending(0, 1, 1), 1);
+    expect_int("pending from the next cycle", (int)mrw_model_track_gate_since(0, 1), 11);
+    mrw_model_track_gate_cycle(11, 1, 0x2, 0);
+    expect_int("samples ignored while pending", mrw_model_track_vote(0, 1), 0);
+    expect_int("gate applied", mrw_model_track_apply(0, 1, 1, 100), 1);
+    expect_int("gate word", mrw_model_track_word(0, 32 + TRACK_GATE), 0x0206);
+    expect_int("gate offset", mrw_model_track_word(0, 32 + TRACK_GATE_OFS), 1);
+    mrw_model_track_gate_cycle(164, 1, 0, 0x2);
+    expect_int("settle through 64 cycles", mrw_model_track_vote(0, 1), 0);
+    mrw_model_track_gate_cycle(165, 1, 0, 0x2);
+    expect_int("counted after the settle", mrw_model_track_vote(0, 1), 1);
+    mrw_model_track_gate_cycle(166, 0, 0, 0x2);
+    expect_int("stopped loop holds no vote", mrw_model_track_vote(0, 1), 0);
+    mrw_model_build(2, 2, 64, 4);
+}
+
 /* Runs every check; called by the simulator's selftest top or by main below */
 int mrw_model_selftest(void)
 {
@@ -1480,6 +1567,7 @@ int mrw_model_selftest(void)
     test_restore();
     test_chan();
     test_rsp();
+    test_track();
     mrw_model_build(2, 2, 64, 4);
     printf("%d checks, %d failed\n", checks, failures);
     printf(failures ? "SELFTEST FAILED\n" : "SELFTEST PASSED\n");

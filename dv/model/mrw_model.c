@@ -508,4 +508,5 @@ void mrw_model_build(int num_ch, int lanes, int taps, int num_fsp)
     mrw_build.num_fsp = num_fsp < 1 ? 1 : (num_fsp > MAX_FSP ? MAX_FSP : num_fsp);
     mrw_model_reg_reset();
     mrw_eye_clear_all();
+    mrw_model_track_reset();
 }

@@ -127,6 +127,34 @@ int mrw_model_osc_desired(int k, int count, int base_word, int window, int *desi
 int mrw_model_osc_lane_step(int desired, int ofs_word);
 int mrw_model_delta_word(int word, int step, int is_offset, int *saturated);
 
+/* DRIFT AND GATE TRACKING */
+enum {
+    MRW_TRACK_N = 0,        /* count */
+    MRW_TRACK_B = 1,        /* baseline count */
+    MRW_TRACK_EN = 2,       /* E(n), taps with 8 fraction bits, unsigned */
+    MRW_TRACK_EB = 3,       /* E(b) */
+    MRW_TRACK_DESIRED = 4,  /* desired offset of the channel */
+    MRW_TRACK_REJECTED = 5, /* 1 when the count is rejected */
+    MRW_TRACK_INFO_COUNT = 6
+};
+
+void mrw_model_track_reset(void);
+void mrw_model_track_config(int track_cfg, int osc_k, int osc_cfg);
+void mrw_model_track_set_word(int ch, int slot, int word);
+int mrw_model_track_word(int ch, int slot);
+void mrw_model_track_stop(int writes, int gates);
+int mrw_model_track_flags(void);
+void mrw_model_track_clear_flags(void);
+int mrw_model_track_convert(int k, int count, int base_word, int window, int *info);
+void mrw_model_track_start(int ch);
+int mrw_model_track_read(int ch, int lsb, int msb, int *info);
+int mrw_model_track_gate_cycle(long long cycle, int running, int early, int late);
+int mrw_model_track_vote(int ch, int lane);
+int mrw_model_track_pending(int ch, int lane, int gate);
+long long mrw_model_track_gate_since(int ch, int lane);
+int mrw_model_track_apply(int ch, int lane, int gate, long long cycle);
+int mrw_model_track_write_pending(int ch);
+
 /* GATE STEP */
 int mrw_model_gate_probe_writes(int lanes, int uniform, int mask, const int *pos, int *slot,
                                 int *mode, int *data);

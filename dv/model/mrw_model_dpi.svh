@@ -101,6 +101,31 @@ import "DPI-C" function int mrw_model_rsp_owed(input int ch);
 import "DPI-C" function int mrw_model_rsp_stale(input int ch);
 import "DPI-C" function int mrw_model_rsp_err();
 
+// DRIFT AND GATE TRACKING
+// info[]: 0 count, 1 baseline, 2 E(n), 3 E(b), 4 desired, 5 rejected.
+import "DPI-C" function void mrw_model_track_reset();
+import "DPI-C" function void mrw_model_track_config(input int track_cfg, input int osc_k,
+                                                   input int osc_cfg);
+import "DPI-C" function void mrw_model_track_set_word(input int ch, input int slot, input int word);
+import "DPI-C" function int mrw_model_track_word(input int ch, input int slot);
+import "DPI-C" function void mrw_model_track_stop(input int writes, input int gates);
+import "DPI-C" function int mrw_model_track_flags();
+import "DPI-C" function void mrw_model_track_clear_flags();
+import "DPI-C" function int mrw_model_track_convert(input int k, input int count,
+                                                    input int base_word, input int window,
+                                                    output int info[6]);
+import "DPI-C" function void mrw_model_track_start(input int ch);
+import "DPI-C" function int mrw_model_track_read(input int ch, input int lsb, input int msb,
+                                                 output int info[6]);
+import "DPI-C" function int mrw_model_track_gate_cycle(input longint cycle, input int running,
+                                                       input int early, input int late);
+import "DPI-C" function int mrw_model_track_vote(input int ch, input int lane);
+import "DPI-C" function int mrw_model_track_pending(input int ch, input int lane, input int gate);
+import "DPI-C" function longint mrw_model_track_gate_since(input int ch, input int lane);
+import "DPI-C" function int mrw_model_track_apply(input int ch, input int lane, input int gate,
+                                                  input longint cycle);
+import "DPI-C" function int mrw_model_track_write_pending(input int ch);
+
 // GATE STEP
 import "DPI-C" function int mrw_model_gate_probe_writes(input int lanes, input int uniform,
                                                         input int mask, input int pos[32],
