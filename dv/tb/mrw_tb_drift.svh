@@ -227,6 +227,7 @@
     dr_boot(1, 1, DR_STEPS);
     dr_follow(0);
     dr_on = 1;
+    tk_begin(0, 1);
     corner_sbe_clear();
     for (int ch = 0; ch < NUM_CH; ch++)
       for (int lane = 0; lane < L; lane++) begin
@@ -247,6 +248,9 @@
     check_eq("IRQ_STATUS.FAULT", longint'(data[0]), 0);
     apb_read(REG_SBE_COUNT, data);
     if (data[15:8] == 0) fail($sformatf("SBE_COUNT 0x%08h counts no active correction", data));
+    tk_check("model after tracking with single-bit errors");
+    tk_check_irq("after tracking with single-bit errors");
+    tk_end();
     dr_on = 0;
   endtask
 
@@ -263,6 +267,7 @@
     dr_boot(1, 1, DR_STEPS);
     dr_follow(0);
     dr_on    = 1;
+    tk_begin(0, 1);
     resp     = $urandom_range(200, 20);
     interval = 4096;
     dr_config(0, interval, resp);
@@ -312,6 +317,9 @@
     dr_check("after the controller grants again");
     apb_read(REG_PHYUPD_TO, data);
     check_eq("PHYUPD_TIMEOUTS after granted windows", longint'(data[15:0]), longint'(requests));
+    tk_check("model after the controller grants again");
+    tk_check_irq("after the controller grants again");
+    tk_end();
     dr_on = 0;
   endtask
 
@@ -322,6 +330,7 @@
     int          lane;
     longint      start;
     dr_boot(2, 2, 8'h04);
+    tk_begin(1, 1);
     apb_write(REG_CTRL, 32'h4);
     ch   = $urandom_range(NUM_CH - 1);
     lane = $urandom_range(L - 1);
@@ -340,6 +349,7 @@
       fail($sformatf("step pending 0x%0h after the switch", dut.eng_dfi_step_pending));
     dr_follow(1);
     dr_on = 1;
+    tk_begin(1, 1);
     snapshot_trims();
 
     // An offered window finds nothing to apply
@@ -359,6 +369,8 @@
     if (dr_gate_deltas != 0) fail("gate step applied after the switch");
     if (!trims_unchanged()) fail("trims moved in the window after the switch");
     apb_write(REG_CTRL, 32'h0);
+    tk_check("model after the switch");
+    tk_end();
     dr_on = 0;
   endtask
 
@@ -372,6 +384,7 @@
     dr_boot(2, 1, DR_STEPS);
     dr_follow(0);
     dr_on = 1;
+    tk_begin(0, 1);
     dram.start_drift(-300, 0);
     repeat (3000) @(posedge clk);
 
@@ -404,6 +417,8 @@
     if (dr_write_deltas - moved != 1) fail("more than one lane operation after the window ended");
     repeat (8) @(posedge clk);
     dr_check("after the window cut after one lane");
+    tk_check("model after the window cut after one lane");
+    tk_end();
     extra_ack_on  = 0;
     ctrl_track_en = 0;
     dr_on         = 0;
@@ -442,6 +457,8 @@
     corner_clear_fault();
     dut.u_lockstep_chk.fault_injected = 1'b0;
     apb_write(REG_IRQ_STATUS, 32'h1FF);
+    load_default_words(0);
+    tk_begin(0, 1);
     for (int ch = 0; ch < NUM_CH; ch++) dr_rise[ch].delete();
     q_cmd.delete();
     snapshot_trims();
@@ -458,6 +475,9 @@
     apb_read(REG_PHYUPD_TO, data);
     check_eq("PHYUPD_TIMEOUTS", longint'(data[15:0]), 0);
     apb_write(REG_CTRL, 32'h0);
+    tk_check("model after a clear without retraining");
+    tk_check_irq("after a clear without retraining");
+    tk_end();
     ctrl_track_en = 0;
   endtask
 
@@ -496,6 +516,7 @@
     dr_idle_grant   = 1;
     extra_ack_on    = 1;
     extra_ack       = '0;
+    tk_begin(0, 0);
     apb_write(REG_CTRL, 32'h6);
     dfi_first_init(0, $urandom_range(20, 2));
     repeat (3000) @(posedge clk);
@@ -511,6 +532,8 @@
     if (dr_hs_requests != 0)
       fail($sformatf("%0d phyupd requests rose during a handshake", dr_hs_requests));
     apb_write(REG_CTRL, 32'h0);
+    $display("tracking rules: %0d write and %0d gate operations", tk_write_ops, tk_gate_ops);
+    tk_end();
     dr_idle_grant   = 0;
     extra_ack_on    = 0;
     ctrl_track_en   = 0;
