@@ -151,6 +151,87 @@ drift_boot_flag       Tracking enabled before the first init and through a switc
                       request rises during a handshake and no time-out (DR-05).
 ===================== ============================================================
 
+Drift and gate step prediction
+------------------------------
+
+A tracking scoreboard (``mrw_tb_track.svh``) runs beside every drift test
+and the tests below. It feeds the reference model's tracking part with what
+the ports and registers show: the two MRR responses of every oscillator read,
+``TRACK_CFG``, ``OSC_K``, ``OSC_CFG.WINDOW`` and ``CTRL`` from the register
+model, the open windows, the gate samples, ``dfi_init_start`` and the fault.
+The model starts from the words the job model predicted at the end of the
+training (``OSC_BASE``, ``WR_OFS``, ``GATE_OFS`` and the delays), or from the
+defaults after a clear.
+
+For every read the model gives the check, ``E(n)``, ``E(b)``, ``desired`` and
+the step of every lane, and for every lane the gate votes cycle by cycle.
+The scoreboard takes a lane operation from the trim bus (eight WR_DQ words
+moved by one step, or the GATE word by one tap, two cycles after the cycle
+it was applied) and checks, in order per lane:
+
+* the step and the resulting words against the model's pending step;
+* the window of its channel open, and its loop running, in that cycle;
+* at most one operation per cycle, and none while a step of a lane of
+  higher priority (lower channel, lower lane, gate before write) was surely
+  pending in an open window;
+* ``dfi_phyupd_req`` low from the third cycle after the last write step, from
+  the fifth after the second MRR beat of a rejected count, and within
+  ``48 * NUM_CH`` cycles when no step was computed;
+* the tracking commands of a channel in order, each first offered with its
+  window open, the read at least ``OSC_RUNTIME`` after the start, and no
+  command of another channel between the two MRRs.
+
+A gate step is taken as surely pending two cycles after the model makes it
+pending, and a write step once a step of its read was applied or
+``48 * NUM_CH`` cycles after the read. A window open for
+``64 + 2 * NUM_CH * L`` cycles with a surely pending step and no operation
+fails. At the end every lane's WR_DQ and GATE words on the trim bus, and
+the WR_DQ, GATE, WR_OFS, GATE_OFS and OSC_BASE words in the active window,
+are compared with the model, and so are ``IRQ_STATUS.OSC_REJECT`` and
+``DELTA_SAT``.
+
+Limits. A write step whose eight words are all at their limit does not show
+on the trim bus, so the scoreboard fails such a read rather than guess, and
+the tests keep the write DQ words about ten UI from zero. The scoreboard
+also fails a window closed for ``max(TPHYUPD_RESP, 1) + 2`` cycles during a
+conversion, which the specification lets end with or without steps.
+``drift_boot_flag`` runs unscored jobs, so there only the rules are checked
+(a write operation moves all eight words by one step of 1 to 4 taps, gate
+steps and votes against the model). The register model sees a ``CTRL``
+write up to a cycle away from the block, so the tests keep gate samples off
+around the enables.
+
+===================== ============================================================
+Test                  What it shows
+===================== ============================================================
+track_window_edge     Counts forced at ``|n - b|`` equal to ``WINDOW`` and
+                      ``WINDOW + 1`` on both sides, and a zero count: accepted,
+                      rejected with ``OSC_REJECT``, and the offsets made up over
+                      the next reads. Also at NUM_CH 4 and LANES_PER_CH 4.
+track_k_runtime       Different ``OSC_K`` and ``OSC_RUNTIME`` on two set points,
+                      each trained and tracked under drift.
+track_large_drift     A drift of some 40 taps built while every window is
+                      withheld, then caught up by many reads of 4-tap steps.
+track_cut_window      The phyupd window opened for one cycle at a time after the
+                      read until one lane moved, the rest left pending past the
+                      request's time-out and taken by a ctrlupd window. Also at
+                      NUM_CH 4 and LANES_PER_CH 4.
+track_gate_burst      Gate samples at 7 and 8, an opposite sample and cancelling
+                      pairs, and bursts over the 64-cycle settle ending 7 and 8
+                      samples after it. A ctrlupd request after each burst must
+                      be acknowledged exactly when the model has a step pending.
+                      Also at NUM_CH 4 and LANES_PER_CH 4.
+track_switch_pending  Write steps left by a cut window and a gate step pending
+                      when the controller switches to another trained set point:
+                      nothing reaches the new one, and the old one's shadow holds
+                      what was applied.
+track_drift_run       Both loops under drift with the device's gate monitor,
+                      random phyupd grants and random ctrlupd windows, with
+                      every channel's reads overlapping. With ``+CTRL_HOLD=1`` the
+                      controller ends a ctrlupd request only after its
+                      acknowledge. Also at NUM_CH 4 and LANES_PER_CH 4.
+===================== ============================================================
+
 Eye search unit
 ---------------
 
