@@ -1136,11 +1136,86 @@
     tk_end();
   endtask
 
+
+  // Restore handshake to trained set point f, every event against the model from the shadow
+  // words expected for f, and every word checked after it
+  task automatic tk_restore(int f);
+    trim_wr_allowed = 1;
+    allowed_ops     = 16'h01FF;
+    q_beat.delete();
+    q_rec.delete();
+    q_wr.delete();
+    fork
+      sb_job(f, 1);
+    join_none
+    dfi_freq_start(f, $urandom_range(60, 5));
+    dfi_freq_end();
+    repeat (4) @(posedge clk);
+    if (!sb_done && !sb_failed)
+      fail($sformatf("restore of set point %0d ended before the expected sequence, after %0d events",
+                     f, sb_events));
+    sb_abort = 1;
+    @(posedge clk);
+    sb_abort = 0;
+    if (sb_done && q_wr.size() != 0) fail($sformatf("restore: %0d extra trim writes", q_wr.size()));
+    if (sb_done && q_beat.size() != 0) fail($sformatf("restore: %0d extra commands", q_beat.size()));
+    trim_wr_allowed = 0;
+    allowed_ops     = '0;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      for (int slot = 0; slot < SLOTS; slot++)
+        if (slot_defined(slot)) exp_word[f][ch][slot] = 16'(mrw_model_job_word(ch, slot));
+    check_trim_bus_words($sformatf("after restoring set point %0d", f), exp_word[f]);
+    for (int ch = 0; ch < NUM_CH; ch++)
+      for (int slot = 0; slot < SLOTS; slot++)
+        if (slot_defined(slot))
+          apb_expect(active_addr(ch, slot), {16'h0, exp_word[f][ch][slot]}, 32'hFFFF_FFFF,
+                     $sformatf("restored set point %0d active ch %0d slot %0d", f, ch, slot));
+    q_wr.delete();
+    q_cmd.delete();
+    q_gate.delete();
+    q_beat.delete();
+    q_rec.delete();
+  endtask
+
+  // Tracked words of set point 1 go to its shadow and come back through a restore, whose
+  // closing pass starts from them; tracking then goes on from the restored words
+  task automatic tk_restore_tracked();
+    tk_boot(2, 2, DR_STEPS);
+    tk_config(1, 700, 48, 64, 32'h10_0000, 32'h7FFF);
+    tk_begin(1, 1);
+    dram.start_drift($urandom_range(1) ? 300 : -300, 0);
+    tk_run(2, 8000);
+    tk_quiet();
+    tk_check("set point 1 tracked");
+    tk_end();
+    if (tk_write_ops < NUM_CH * L) fail($sformatf("stimulus: %0d write steps", tk_write_ops));
+    for (int ch = 0; ch < NUM_CH; ch++)
+      for (int slot = 0; slot < SLOTS; slot++)
+        if (slot_defined(slot)) exp_shadow[1][ch][slot] = 16'(mrw_model_track_word(ch, slot));
+
+    // Away to set point 0 and back: the shadow of 1 holds the tracked words
+    tk_restore(0);
+    for (int ch = 0; ch < NUM_CH; ch++)
+      for (int slot = 0; slot < SLOTS; slot++)
+        if (slot_defined(slot))
+          apb_expect(shadow_addr(ch, 1, slot), {16'h0, exp_shadow[1][ch][slot]}, 32'hFFFF_FFFF,
+                     $sformatf("set point 1 shadow ch %0d slot %0d after tracking", ch, slot));
+    repeat (3000) @(posedge clk);
+    tk_restore(1);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    tk_begin(1, 1);
+    tk_run(2, 6000);
+    tk_quiet();
+    tk_check("set point 1 tracked after its restore");
+    tk_check_irq("set point 1 tracked after its restore");
+    tk_end();
+  endtask
+
   // DISPATCH
   task automatic track_tests(input string name, output bit ran);
     ran = name inside {"track_window_edge", "track_k_runtime", "track_large_drift",
                          "track_cut_window", "track_gate_burst", "track_switch_pending",
-                         "track_drift_run"};
+                         "track_drift_run", "track_restore"};
     if (!ran) return;
     corner_running = 1;
     case (name)
@@ -1151,6 +1226,7 @@
       "track_gate_burst":     tk_gate_burst();
       "track_switch_pending": tk_switch_pending();
       "track_drift_run":      tk_drift_run();
+      "track_restore":        tk_restore_tracked();
       default:                fail($sformatf("unknown tracking test %s", name));
     endcase
   endtask
