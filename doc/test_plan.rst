@@ -363,6 +363,15 @@ to 1 tap. The closing pass moved every channel's write DQ words by exactly
 the drift since its oscillator step. ``drift_follow`` stays within 1 tap
 (write DQ) and 2 taps (gate) in every build.
 
+We also ran, outside the list, the three 4266 MT/s lines with
+``+DRIFT_CYCLES=0``, so that the residual is the training's own miss, and
+eight more seeds of the four builds (11 to 18). Without drift, write DQ was
+within 2, 1 and 3 taps (the last at TAPS_PER_UI 256) and the gate within
+0.5 taps. Across the extra seeds the gate was 1.5 to 14.5 taps off at
+``dfi_init_complete`` and at most 2.5 taps in the second half of every run,
+write DQ reached 5.0 taps at TAPS_PER_UI 256 and 4266 MT/s, and both seeds
+at 533 MT/s met the target.
+
 The main cases also run without the oscillator step (``+STEPS=7f``) and
 with the 1D steps only (``+STEPS=2f``), so a failure can be placed in a step.
 
