@@ -446,8 +446,8 @@ Answers of the model:
   DQ outside its write eye at the channel's write Vref. FIFO_RD returns the
   stored burst.
 * OSC_START latches ``round(K / (d + drift))``, saturated to 15 bits, with
-  ``K`` the active set point's ``OSC_K`` and ``d = floor(d0 * RATE / 4266)``
-  the delay in taps at the data rate the test sets. MRRs at the OSC_LSB and
+  ``K`` the active set point's ``OSC_K`` and ``d`` the delay ``d0`` in taps at
+  the data rate the test sets (see below). MRRs at the OSC_LSB and
   OSC_MSB entries' addresses return its two bytes, and any other MRR returns
   the last opcode written to that address.
 * When a test turns on the gate monitor, each lane reports, on about one
@@ -457,6 +457,15 @@ Answers of the model:
 * Responses come back in order, 16 to 32 cycles after the command, with
   random gaps between beats. ``cmd_req_ready`` follows a random duty cycle
   with occasional stalls of 10 to 60 cycles.
+
+The drawn values are taps at 4266 MT/s. The model holds skews, eye widths,
+slopes, jitter and ``d0`` in picoseconds, so at the rate ``R`` of the active
+set point (set by the test when it changes the clock) each of CA_C, CA_H0,
+CA_SLOPE, WL_E, RD_C, RD_H0, RD_SLOPE, WR_C, WR_H0, WR_SLOPE, JITTER and
+TDQS2DQ counts ``round(x * R / 4266)`` taps, halves away from zero. At 4266
+MT/s every value is the drawn one. The gate window keeps its taps at every
+rate, because the read latency and preamble it follows are counted in clock
+periods. Drift is given in taps and is not scaled.
 
 Drift starts when a test asks for it and adds ``drift`` taps, one every
 given number of cycles, to every ``WR_C`` of the channel, to ``d`` and to
@@ -477,6 +486,73 @@ The model also checks the port: payload held until the transfer, the last
 flag of FIFO_WR beats, zero data outside FIFO_WR, no CBT_PAT outside command
 bus training and no WL_PULSE outside write leveling, and that no trim of a
 probe changes while a response of that probe is owed.
+
+Parameter range and data rate
+-----------------------------
+
+The shadow banks are simulated on the SRAM model (``macros`` flag of the test
+list) at every bank size of the lint corners. Each bank holds
+``NUM_FSP * 32 * L`` words of 22 bits, so the wrapper builds it as follows.
+
+======= ===================== ============ ===================================
+Build   NUM_CH, L, T, NUM_FSP Bank         Array
+======= ===================== ============ ===================================
+default 2, 2, 64, 4           256 x 22     one macro
+min     1, 1, 32, 2           64 x 22      flops, below the macro threshold
+max     4, 4, 256, 8          1,024 x 22   four macro rows
+odd     3, 3, 100, 5          480 x 22     two macro rows, the second partly used
+wide    1, 4, 256, 2          256 x 22     one macro
+======= ===================== ============ ===================================
+
+The expected values of these tests come from the rules of *Morwong-PHY
+interface specification* (Reset, Stores, Scrubbing, Safe state, APB
+transfers) and, for the trainings and restores, from the reference model.
+
+===================== ============================================================
+Test                  What it shows
+===================== ============================================================
+shadow_fill           Every defined shadow word of every set point after the init
+                      sweep, every undefined slot and set point beyond the build
+                      refused, a gate training of every set point with its mirror,
+                      a refused shadow write during each handshake, every defined
+                      word written with its own value and read back in random
+                      order, a bulk load of every set point showing the written
+                      words on the trim bus and in the active window with the
+                      restore MRWs and the DRAM's Vrefs, and a second fill. The
+                      scrubber runs every 3 cycles throughout. Then a double-bit
+                      error is written into a shadow word of a set point that is
+                      not active, by forcing the RAM wrapper's write data for one
+                      write, and the scrubber must find it: safe state with the
+                      active defaults, cause 2 and its location, both valid bits
+                      cleared, the word repaired, and a clear. ``SBE_COUNT`` stays
+                      0.
+rate_switch           Set points 0, 1 and 2 at 4266, 533 and 1600 MT/s trained in
+                      one run with every step, then six switches among them (each
+                      pair both ways). Scan step, ``MIN_RUN`` and ``OSC_K`` follow
+                      the rate as firmware would set them. The device model's
+                      windows at each rate are compared with the reference
+                      model's, every training and restore event and every word
+                      with the reference model, the DRAM's Vrefs after every
+                      restore, and every trained delay with the true centre at
+                      its rate (within 2 taps), after training and after every
+                      switch.
+===================== ============================================================
+
+``make test`` on ``dv/tests/range.txt`` passed 16 lines with one expected
+failure. ``rate_switch`` at TAPS_PER_UI 256 (seed 2) passes every
+reference-model check but leaves 11 trained words of its 4266 MT/s set point 3
+to 4 taps from the true centre, while its 533 and 1600 MT/s set points stay
+within 2 taps. ``train_full`` at TAPS_PER_UI 256 (seed 28) misses by 4 taps at
+4266 MT/s as well, so the 2-tap target is not met at that build and rate. In
+``shadow_fill`` the scrubber found the double-bit error 52 to 1,474 cycles
+after the write, in every build.
+
+Outside the list, ``rate_switch`` at the default build with seeds 11 to 16 (on
+an earlier revision of the RTL) kept every word of the 533 and 1600 MT/s set
+points within 2 taps. Seed 13 left one write leveling word at 4266 MT/s a
+clock period late, the write leveling case of the known issues. Seeds 21 and
+22 at TAPS_PER_UI 256 missed by 3 to 4 taps at 4266 MT/s, and seed 22 by 3
+taps on one write DQ word at 1600 MT/s.
 
 Other checks
 ------------
