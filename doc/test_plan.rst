@@ -554,6 +554,53 @@ clock period late, the write leveling case of the known issues. Seeds 21 and
 22 at TAPS_PER_UI 256 missed by 3 to 4 taps at 4266 MT/s, and seed 22 by 3
 taps on one write DQ word at 1600 MT/s.
 
+Tests for surviving mutants
+---------------------------
+
+These tests were written for rows of ``dv/mutants/mutants.tsv`` that every
+earlier test let through, and run from ``dv/tests/mut.txt``. Their expected
+values come from the rules of *Morwong-PHY interface specification*
+(Stores, Scrubbing, Safe state, Drift tracking) and, for the retraining and
+the write steps, from the reference model.
+
+===================== ============================================================
+Test                  What it shows
+===================== ============================================================
+table_scrub           Single-bit flips in MR and default-table entries outside
+                      the active set point's row, seen on ``irq`` with only the
+                      SBE interrupt enabled. At an INTERVAL of 40 to 100 the first
+                      flip is corrected within one walk of ``32 + 11 * NUM_FSP``
+                      steps, and every later one (the next entries, MR entry 31,
+                      the first and last default words of a row, the last word of
+                      the walk, random entries) within 4 cycles of the step the
+                      walk order gives, counted from the previous correction.
+                      Each writes back the clean codeword and adds one to its
+                      ``SBE_COUNT`` field. INTERVAL 0 written between two steps:
+                      nothing corrected for two walks, then the next entry of the
+                      walk as soon as INTERVAL is written again. At INTERVAL 1 to
+                      3, with every entry outside the active row flipped: at most
+                      one correction per 3 cycles, all within one walk. Also at
+                      NUM_FSP 2 and 8.
+track_abort           Safe state between a channel's OSC_START and its MRRs
+                      (``+CUT_READ``: just after its first MRR), then a fault
+                      clear and a retrain of the set point scored against the
+                      model, with ``TRACK_EN`` on throughout. Under the fault and
+                      until the retrain: no request, no command beyond the one on
+                      offer, no interrupt, no trim change. After the retrain,
+                      with the grant held back until the end-of-job checks:
+                      every channel's request two cycles after
+                      ``dfi_init_complete``, then OSC_START after its window
+                      opens, the two MRRs back to back at least ``OSC_RUNTIME``
+                      later, the write steps against the model and the request
+                      dropped by the third cycle after the last step.
+===================== ============================================================
+
+``table_scrub`` does not check the first step after reset or the one-cycle
+wait of a step that meets an APB table access or an engine MR read. At
+NUM_CH 2 ``track_abort`` expects the measurements of both channels to start
+together, which the tracker does only from its overlapped version on, so
+those lines are marked as expected failures until it is in.
+
 Other checks
 ------------
 
