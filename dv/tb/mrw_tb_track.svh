@@ -78,6 +78,7 @@
   int          tk_cancels;
   longint      tk_last_gate_at;
   bit          tk_debug;
+  int          phase_wanted_q[2] = '{TK_STARTED, TK_MSB};
 
   function automatic int tk_reg(logic [15:0] addr);
     int value;
@@ -503,8 +504,13 @@
             tk_conv_until[ch] = -1;
           end
           if (tk_closed[ch] >= resp + 3) begin
-            if (tk_phase[ch] == TK_MSB) tk_cancelled[ch] = 1;
-            else tk_phase[ch] = TK_IDLE;
+            if (tk_phase[ch] == TK_MSB) begin
+              tk_cancelled[ch] = 1;
+            end else if (tk_phase[ch] != TK_IDLE) begin
+              tk_phase[ch] = TK_IDLE;
+              tk_cancels++;
+              $display("[%0d] ch %0d: measurement ended by the closed window before its read", cycle, ch);
+            end
           end
           if (tk_req_low_at[ch] == cycle) begin
             if (dfi_phyupd_req[ch] !== 1'b0)
@@ -1211,11 +1217,65 @@
     tk_end();
   endtask
 
+
+  // Ch 0's window closes for good after its OSC_START, and in a later measurement after its
+  // second MRR with the responses held: the measurement ends, no read follows, the held
+  // responses are consumed without a step, and the next measurement runs as usual
+  task automatic tk_read_cancel();
+    int          resp;
+    int          phase_wanted;
+    longint      start;
+    logic [31:0] data;
+    resp = $urandom_range(60, 20);
+    tk_boot(1, 1, DR_STEPS);
+    tk_config(0, 3000, 500, resp, 32'h10_0000, 32'h7FFF);
+    tk_begin(0, 1);
+    tk_clear_irq();
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    dram.start_drift($urandom_range(1) ? 300 : -300, 0);
+    repeat (2000) @(posedge clk);
+    extra_ack_on  = 1;
+    extra_ack     = '0;
+    ctrl_track_en = 1;
+    allowed_ops   = '1;
+    apb_write(REG_CTRL, 32'h2);
+    foreach (phase_wanted_q[i]) begin
+      phase_wanted = phase_wanted_q[i];
+      start        = cycle;
+      while (tk_phase[0] != tk_phase_e'(phase_wanted) && cycle - start < 8000) begin
+        @(negedge clk);
+        extra_ack = dfi_phyupd_req;
+      end
+      if (tk_phase[0] != tk_phase_e'(phase_wanted)) begin
+        fail($sformatf("stimulus: ch 0 never reached phase %0d", phase_wanted));
+        break;
+      end
+      if (phase_wanted == TK_MSB) dram.hold_responses(resp + 200);
+      $display("[%0d] ch 0: window closed in phase %0d", cycle, phase_wanted);
+      repeat (resp + 400) begin
+        @(negedge clk);
+        extra_ack    = dfi_phyupd_req;
+        extra_ack[0] = 1'b0;
+      end
+      if (phase_wanted == TK_MSB) tk_probe(0, "after the read cancelled with its responses held");
+    end
+    extra_ack_on = 0;
+    repeat (6000) @(posedge clk);
+    tk_quiet();
+    if (tk_cancels != 2) fail($sformatf("%0d measurements ended by the closed window, 2 expected", tk_cancels));
+    if (tk_reads < 2) fail($sformatf("stimulus: %0d reads", tk_reads));
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.RSP_ERR after the held responses", longint'(data[6]), 0);
+    tk_check("after two measurements ended by a closed window");
+    tk_check_irq("after two measurements ended by a closed window");
+    tk_end();
+  endtask
+
   // DISPATCH
   task automatic track_tests(input string name, output bit ran);
     ran = name inside {"track_window_edge", "track_k_runtime", "track_large_drift",
                          "track_cut_window", "track_gate_burst", "track_switch_pending",
-                         "track_drift_run", "track_restore"};
+                         "track_drift_run", "track_restore", "track_read_cancel"};
     if (!ran) return;
     corner_running = 1;
     case (name)
@@ -1227,6 +1287,7 @@
       "track_switch_pending": tk_switch_pending();
       "track_drift_run":      tk_drift_run();
       "track_restore":        tk_restore_tracked();
+      "track_read_cancel":    tk_read_cancel();
       default:                fail($sformatf("unknown tracking test %s", name));
     endcase
   endtask
