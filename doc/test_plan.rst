@@ -234,6 +234,12 @@ track_restore         Set point 1 tracked under drift, a restore of set point 0
                       and then of set point 1 through the job scoreboard, starting
                       from the tracked words the model expects in its shadow, and
                       tracking again from the restored words.
+track_read_cancel     The window of channel 0 closed for good after its OSC_START,
+                      and in a later measurement after its second MRR with the
+                      responses held: no read follows the first, the held
+                      responses are consumed without a step or ``RSP_ERR``, a
+                      ctrlupd request finds nothing pending, and the next
+                      measurements run as usual.
 ===================== ============================================================
 
 Eye search unit
