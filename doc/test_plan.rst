@@ -544,14 +544,19 @@ rate_switch           Set points 0, 1 and 2 at 4266, 533 and 1600 MT/s trained i
                       switch.
 ===================== ============================================================
 
-``make test`` on ``dv/tests/range.txt`` passed 16 lines with one expected
+``make test`` on ``dv/tests/range.txt`` passed 20 lines with one expected
 failure. ``rate_switch`` at TAPS_PER_UI 256 (seed 2) passes every
-reference-model check but leaves 11 trained words of its 4266 MT/s set point 3
-to 4 taps from the true centre, while its 533 and 1600 MT/s set points stay
-within 2 taps. ``train_full`` at TAPS_PER_UI 256 (seed 28) misses by 4 taps at
-4266 MT/s as well, so the 2-tap target is not met at that build and rate. In
-``shadow_fill`` the scrubber found the double-bit error 52 to 1,474 cycles
-after the write, in every build.
+reference-model check but leaves words of its 4266 MT/s set point more than 2
+taps from the true centre (3 words at 3 taps in the last run, 11 words at up
+to 4 taps on an earlier revision of the RTL), while its 533 and 1600 MT/s set
+points stay within 2 taps. ``train_full`` at TAPS_PER_UI 256 (seed 28) misses
+by 4 taps at 4266 MT/s as well, so the 2-tap target is not met at that build
+and rate. In ``shadow_fill`` the scrubber found the double-bit error 10 to
+1,822 cycles after the write. ``shadow_to_bus``, ``train_switch``,
+``freq_change`` and ``reg_access`` also run in the macro build. The tests that
+flip or read shadow words through the flop array (``shadow_sweep``,
+``scrub_sbe``, ``scrub_race``, ``scrub_double``, ``fault_store_single``,
+``fault_store_double``, ``bad_default``) do not run there.
 
 Outside the list, ``rate_switch`` at the default build with seeds 11 to 16 (on
 an earlier revision of the RTL) kept every word of the 533 and 1600 MT/s set
