@@ -32,7 +32,8 @@
     bit   aborted;
     for (int f = 0; f < NUM_FSP; f++)
     for (int ch = 0; ch < NUM_CH; ch++)
-    for (int slot = 0; slot < SLOTS; slot++) if (slot_defined(slot)) order.push_back((f * NUM_CH + ch) * SLOTS + slot);
+    for (int slot = 0; slot < SLOTS; slot++)
+    if (slot_defined(slot)) order.push_back((f * NUM_CH + ch) * SLOTS + slot);
     order.shuffle();
     foreach (order[i]) begin
       int f;
