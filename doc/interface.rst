@@ -995,7 +995,7 @@ OSC_BASE word is written with ``{1, count}``.
 Closing pass. When OSC is enabled, after the last channel, every channel in
 ascending order gets a fine gate re-centre (a left and right fine scan of
 the gate around its trained value, ``c_k1 = c_k2 =`` the gate word, with
-``S = T``) and an oscillator measurement whose correction (see Drift
+``S = 2T``) and an oscillator measurement whose correction (see Drift
 tracking) is applied as a training write and whose count becomes the new
 OSC_BASE.
 
@@ -1013,7 +1013,11 @@ OSC_BASE.
 * The closing pass on restore (see DFI handshake) is this pass unchanged,
   after the restore MRWs of every channel and their ``SETTLE`` wait, with the
   bulk-loaded words as the gate words and ``b``. Its range is the same
-  (``S = T``).
+  (``S = 2T``).
+* The range is two UI because a gate window can be up to 2T wide. With
+  ``S = T`` the far edge of such a window leaves the scan as soon as the
+  gate has drifted at all, and the re-centre then keeps only part of the
+  drift.
 
 FIFO data
 ~~~~~~~~~
