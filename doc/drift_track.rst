@@ -4,9 +4,9 @@ Drift tracker
 The drift tracker (``mrw_drift_track``) sits in each training engine and
 runs two loops on the active set point between handshakes. Oscillator
 tracking asks the DFI unit for a phyupd window per channel, has the
-sequencer read the DQS oscillator inside it, converts the count to a write
-DQ offset and applies whole-lane steps of at most four taps in the same
-window. Gate tracking counts the PHY's early and late gate samples and
+sequencer start and later read the DQS oscillator inside it, converts the
+count to a write DQ offset and applies whole-lane steps of at most four
+taps in the same window. The measurements of different channels overlap. Gate tracking counts the PHY's early and late gate samples and
 queues one-tap gate steps for any open window. The rules seen at the ports
 are in *Morwong-PHY interface specification*, sections "Update windows" and
 "Drift tracking". This note covers how the unit implements them.
@@ -30,25 +30,28 @@ Port                      Dir Type              Meaning
 ``safe_eng_abort``        in  logic             returns every flop to its reset value
 ``dfi_eng_hs_busy``       in  logic             a handshake is in progress
 ``dfi_eng_win_grant``     in  [NUM_CH-1:0]      window open on the channel, this cycle
-``regs_eng_cfg``          in  fsp_cfg_t         enables, interval, K, window, TPHYUPD_RESP
+``regs_eng_cfg``          in  fsp_cfg_t         enables, interval, runtime, K, window, TPHYUPD_RESP
 ``phy_gate_early``        in  [NUM_CH*L-1:0]    gate monitor pulses
 ``phy_gate_late``         in  [NUM_CH*L-1:0]
-``drift_seq_osc_req``     out logic             read the oscillator of ``drift_seq_osc_ch``
+``drift_seq_osc_req``     out logic             run the oscillator job below on ``drift_seq_osc_ch``
 ``drift_seq_osc_ch``      out [1:0]             stable while requested
-``seq_drift_osc_done``    in  logic             pulse, the three values below are valid
+``drift_seq_osc_read``    out logic             1 for a read job, 0 for a start job
+``seq_drift_osc_done``    in  logic             pulse, the job ended; after a read the values below
 ``seq_drift_osc_count``   in  [14:0]            count
 ``seq_drift_osc_base``    in  trim_data_t       OSC_BASE word of the channel
 ``seq_drift_osc_ofs``     in  trim_data_t [L]   WR_OFS word of every lane
 ``eng_drv_delta``         out trim_delta_t      lane operation, combinational from flops and grant
 ``eng_dfi_step_pending``  out [NUM_CH-1:0]      a gate or write step waits on the channel
-``eng_dfi_phyupd_req``    out [NUM_CH-1:0]      registered, one channel at a time
+``eng_dfi_phyupd_req``    out [NUM_CH-1:0]      decoded from the channel phase flops
 ``drift_eng_osc_reject``  out logic             pulse, a count was rejected
 ``drift_eng_signature``   out [15:0]
 ========================= === ================= ===================================================
 
-``drift_seq_osc_req`` falling before ``seq_drift_osc_done`` cancels the
-read. The sequencer finishes a command already on offer, issues nothing
-more for it and drops the responses it is owed.
+A start job issues OSC_START. A read job reads the OSC_BASE and WR_OFS
+words and issues the OSC_LSB and OSC_MSB MRRs. ``drift_seq_osc_req``
+falling, or its channel or kind changing, before ``seq_drift_osc_done``
+cancels the job. The sequencer finishes a command already on offer, issues
+nothing more for it and consumes the response of an MRR already taken.
 
 Oscillator tracking
 -------------------
@@ -61,32 +64,60 @@ channel, and the interval timer restarts at the end of each handshake
 without an edge detector.
 
 The interval timer counts run cycles and sets every channel's due bit each
-``max(INTERVAL, 1)`` cycles. One service state machine measures one channel
-at a time, because the sequencer has one measurement port. The next channel
-is searched from the one after the last measured, so a measurement longer
-than the interval cannot starve the higher channels.
+``max(INTERVAL, 1)`` cycles. Each channel then runs its own measurement
+through the phases below, held in ``meas_q``. The phases of different
+channels are independent, so the oscillators of all channels run at the
+same time. ``dfi_phyupd_req`` of a channel is high in every phase but
+``IDLE``.
 
 ============ ===================================================== ====================================
-State        Leaves when                                           Action on leaving
+Phase        Leaves when                                           Action on leaving
 ============ ===================================================== ====================================
-``IDLE``     a channel is due                                      take the next in round-robin order,
-                                                                   clear its due bit, raise its request
-``REQ``      the channel's grant is high                           raise ``drift_seq_osc_req``, drop the
-                                                                   channel's pending write steps
-``MEASURE``  ``seq_drift_osc_done``                                register the WR_OFS words; reject
-                                                                   (pulse, drop the request, ``IDLE``) or
-                                                                   start both dividers
-``DIVIDE``   the dividers finish (32 cycles)                       ``diff = E(n) - E(b)``
-``ROUND``    next cycle                                            ``desired = (diff + 128) >>> 8``
-``STEP``     next cycle                                            per lane, ``desired - WR_OFS`` clamped
-                                                                   to -4..+4, pending when not 0
+``IDLE``     the channel is due                                    clear its due bit, raise its request
+``REQ``      the channel's grant is high                           drop its pending write steps
+``START``    the done pulse of its start job                       load ``OSC_RUNTIME`` into the run
+                                                                   counter
+``RUN``      the run counter is 0                                  none, it counts down otherwise
+``READ``     the done pulse of its read job                        reject (pulse, back to ``IDLE``) or
+                                                                   hand the count to the converter
+``CONVERT``  the converter reaches ``STEP``                        per lane, ``desired - WR_OFS``
+                                                                   clamped to -4..+4, pending when not 0
 ``APPLY``    no write step of the channel pending                  drop the request
 ============ ===================================================== ====================================
 
+The start job is done two cycles after its OSC_START is taken, so the
+channel enters ``READ`` ``OSC_RUNTIME + 4`` cycles after the take, and its
+first MRR follows the trim reads and the MR table read of the read job.
+The MRRs therefore never come earlier than ``OSC_RUNTIME`` cycles after the
+OSC_START.
+
+Jobs
+~~~~
+
+The sequencer runs one job at a time. The tracker holds one request for
+it, for a channel in ``START``, or in ``READ`` while the converter is idle,
+and only while that channel's grant is high. The channel is picked in
+round-robin order, starting after the channel of the last job. Since a read
+is asked only with the converter idle and nothing else starts the
+converter, the count of a finished read always goes straight into it, and
+no count is ever held for a later conversion. A request ends with the done
+pulse or when its channel gives up.
+
+Conversion
+~~~~~~~~~~
+
+One converter serves every channel. It starts both dividers with the
+done pulse of a read whose count passes the plausibility test, registers
+the WR_OFS words and the channel, and steps through ``DIVIDE`` (until the
+dividers finish, 32 cycles), ``ROUND`` and ``STEP``.
+
 The arithmetic is split so that every stage holds one add: a 33-bit
-subtract in ``DIVIDE``, the rounding add in ``ROUND``, and a 26-bit
-subtract with its clamp compare in ``STEP``. The plausibility test in
-``MEASURE`` is a 15-bit subtract and compare on the sequencer's values.
+subtract when the dividers finish, the rounding add in ``ROUND``, and a
+26-bit subtract with its clamp compare in ``STEP``. The plausibility test
+is a 15-bit subtract and compare on the sequencer's values in the cycle of
+the done pulse. The request of a channel without steps falls about 41
+cycles after the response beat of its OSC_MSB MRR, well inside the
+``48 * NUM_CH`` of the specification.
 
 Estimates
 ~~~~~~~~~
@@ -108,18 +139,18 @@ the 25-bit desired offset holds every result.
 Give-up rule
 ~~~~~~~~~~~~
 
-The tracker cannot see the DFI unit's time-out. Instead it counts the
-service cycles in which its channel's grant is low, restarting on every
-granted cycle, and ends the service once that count reaches
+The tracker cannot see the DFI unit's time-out. Instead each channel counts
+the cycles of its measurement in which its grant is low, restarting on
+every granted cycle, and gives up once that count reaches
 ``max(TPHYUPD_RESP, 1) + 1`` in a cycle that is still closed. The DFI unit
 withdraws its request after ``max(TPHYUPD_RESP, 1)`` registered cycles
 without ``dfi_phyupd_ack``, and its count starts a cycle later and never
 restarts on a ctrlupd grant, so the DFI unit has always timed out and
-blocked the channel first. The tracker then drops its request for at least
-one cycle, which unblocks the channel for its next due time. The count
-saturates at its limit and is checked in ``REQ``, ``MEASURE`` and
-``APPLY`` only, so a window lost during the divide lets the steps be
-computed and left pending.
+blocked the channel first. The channel then drops its request for at least
+one cycle, which unblocks it for its next due time. The count saturates at
+its limit and is checked in every phase. A give-up in ``CONVERT`` also
+returns the converter to idle, and no step is computed. A job of that
+channel is withdrawn, and the other channels go on.
 
 Lane operations
 ---------------
@@ -133,8 +164,8 @@ grant, so a grant that falls in a cycle stops the operation of that cycle.
 A write step of 0 is never pending, and a gate step is always ±1.
 
 Pending write steps are dropped when the loop stops, when a new
-measurement of their channel begins (``REQ`` to ``MEASURE``) and when they
-are applied. A window cut short therefore leaves the rest pending for a
+measurement of their channel sees its window (``REQ`` to ``START``) and when
+they are applied. A window cut short therefore leaves the rest pending for a
 ctrlupd window or until the next measurement, which recomputes them from
 the WR_OFS words.
 
@@ -179,29 +210,36 @@ Checks
 The bound DFI checker asserts that every lane operation lands in an open
 window of its channel with a step of -4 to +4 (±1 for the gate, never 0),
 that ``dfi_phyupd_req`` is high only two cycles after ``TRACK_EN`` was, that
-the tracker requests one channel at a time, that every command first
-offered outside a handshake finds its channel's window open, and that each
-phyupd time-out is reported once. The proof
+every command first offered outside a handshake finds its channel's window
+open, and that each phyupd time-out is reported once. The proof
 ``drift_step`` (SymbiYosys, unbounded by PDR) shows on the tracker alone, at
 ``NUM_CH = 1`` and ``LANES_PER_CH = 1`` with every input free, that every
 lane operation has a step of -4 to +4, not 0, and an open window, that the
-phyupd request is raised only after a cycle in which tracking ran and on
-one channel at a time, and that the sequencer is asked only for the
-requested channel. Its cover task reaches gate steps of both signs and
-write steps of +4 and -4 within 40 cycles. The bound checker carries the
-same step, window, TRACK_EN and one-request rules as concurrent assertions
-for simulation. The last rule (sequencer request only for the requested
-channel) is proved only, because the checker sits outside the engines.
+phyupd request is raised only after a cycle in which tracking ran, and that
+the sequencer is asked only for a channel with a measurement in progress.
+Its cover task, at depth 50, reaches gate steps of both signs in 9 cycles
+and write steps of +4 and -4 in 43 (``make formal``). The bound checker
+carries the same step, window and TRACK_EN rules as concurrent assertions
+for simulation. The last rule
+(sequencer request only for a measured channel) is proved only, because the
+checker sits outside the engines. The proof runs at one channel, so the
+overlap of measurements is covered by the two- and four-channel drift
+tests only.
 
 Decisions not fixed by the specification
 ----------------------------------------
 
-* Channels are measured one after another. The architecture allows
-  overlapping oscillator runs across channels, which would need a sequencer
-  that holds several measurements at once.
-* The window is held from the request through the read, the divide and the
-  steps, so a measurement costs the controller one window of about
-  ``OSC_RUNTIME`` plus 60 cycles plus the command round trips.
+* Jobs are granted round robin among the channels whose window is open.
+  A job whose window closes after it was granted holds the sequencer until
+  the window opens again or its channel gives up, so the other channels'
+  jobs wait for at most ``max(TPHYUPD_RESP, 1) + 2`` cycles. Withdrawing it
+  instead could leave an MRR of a half-done read on the port.
+* A read waits until the converter is idle, which delays it by at most one
+  conversion (about 36 cycles) and removes any count buffer.
+* The window is held from the request through the start, the run, the
+  read, the divide and the steps, so a measurement costs the controller one
+  window of about ``OSC_RUNTIME`` plus 60 cycles plus the command round
+  trips and any wait for the other channels' jobs.
 * Gate steps never ask for a window of their own. Without oscillator
   tracking they wait for a ctrlupd window.
 * Clearing ``TRACK_EN`` drops pending write steps, like a handshake does.

@@ -699,9 +699,10 @@ progress starts one in that cycle:
 5. The measurement ends when ``c`` has no pending write step left after
    the steps are applied, or when the count is rejected.
    ``dfi_phyupd_req[c]`` is low from the third cycle after the last write
-   step of the measurement, and from the second cycle after a rejected
-   count is returned. A measurement that computes no step drops the request
-   within ``48 * NUM_CH`` cycles of the last response beat of the second MRR.
+   step of the measurement, and from the fifth cycle after the response
+   beat of the second MRR when the count is rejected. A measurement that
+   computes no step drops the request within ``48 * NUM_CH`` cycles of the
+   last response beat of the second MRR.
 
 Starts and reads of different channels take turns on the command port, one
 at a time, and their order between channels is free. The commands of one

@@ -76,7 +76,7 @@ offset`` for lanes, and ``32 * (u / 8) + offset + u % 8`` for bits.
 ================ ==== ====================================================================
 Opcode           Code Action
 ================ ==== ====================================================================
-OP_JOB_END       0    job done pulse with the status, or the drift measurement's done pulse
+OP_JOB_END       0    job done pulse with the status, or the oscillator job's done pulse
 OP_STEP_BEGIN    1    if ``STEP_EN[step]`` start the step timer, else branch to target
 OP_STEP_END      2    stop the step timer
 OP_CH_LOOP       3    if the channel is not the last, next channel and branch to target
@@ -147,8 +147,9 @@ Address   Label             Routine
                             WR_DQ words, ``{1, count}`` to slot 24; then job end
 132-138   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, a
                             SETTLE wait, then the closing pass from ``L_CLOSE``
-140-146   ``L_DRIFT``       read slot 24 and slot 19 of every lane, OSC_START, OSC_RUNTIME wait,
-                            MRR OSC_LSB, MRR OSC_MSB, done pulse
+140-141   ``L_DRIFT_START`` OSC_START, done pulse
+142-146   ``L_DRIFT_READ``  read slot 24 and slot 19 of every lane, MRR OSC_LSB, MRR OSC_MSB,
+                            done pulse
 ========= ================= ===================================================================
 
 Search settings
@@ -263,19 +264,28 @@ against ``T << k``, one a cycle, so no divide operator is needed. A move of
 moved in split form with one carry or borrow at ``T`` and written in the
 same walk as any other write-back.
 
-Drift measurement
-~~~~~~~~~~~~~~~~~
+Oscillator jobs
+~~~~~~~~~~~~~~~
 
-With no job running and no start pending, a ``drift_seq_osc_req`` starts the
-``L_DRIFT`` routine on ``drift_seq_osc_ch``. The routine issues its commands
-only while that channel's ``dfi_eng_win_grant`` is high, which is checked
-when the instruction is decoded. A command once offered stays on offer until
-it is taken. The measurement is given up, with no done pulse, when the
-request falls or a job start arrives before a command or during the
-OSC_RUNTIME wait. An MRR already taken has its response consumed first.
-``seq_drift_osc_done`` pulses only while the request is still high, and the
-count, the OSC_BASE word and the WR_OFS words stay valid after the pulse
-until the next measurement.
+The drift tracker waits out each channel's oscillator run itself and asks
+the sequencer only for short jobs. With no job running and no start
+pending, a ``drift_seq_osc_req`` starts ``L_DRIFT_START`` (OSC_START) or,
+with ``drift_seq_osc_read`` high, ``L_DRIFT_READ`` (OSC_BASE and WR_OFS
+reads, MRR OSC_LSB, MRR OSC_MSB) on ``drift_seq_osc_ch``. The sequencer
+keeps the channel and the kind of the job it took. A job runs to its end
+before another starts, so the two MRRs of a read have no command of another
+channel between them.
+
+The routine issues its commands only while that channel's
+``dfi_eng_win_grant`` is high, which is checked when the instruction is
+decoded. A command once offered stays on offer until it is taken. The job
+is given up, with no done pulse, when the request falls, names another
+channel or kind, or a job start arrives before a command. An MRR already
+taken has its response consumed first. ``seq_drift_osc_done`` pulses only
+while the request still names the job, two cycles after a start job's
+OSC_START is taken and two cycles after the response beat of a read job's
+OSC_MSB MRR reaches the engine. The count, the OSC_BASE word and the WR_OFS
+words stay valid after the pulse until the next read job.
 
 Step timer
 ~~~~~~~~~~
@@ -300,7 +310,7 @@ Jobs and results
 ~~~~~~~~~~~~~~~~
 
 * ``dfi_eng_job_start`` is taken in the idle state. A start that comes while a
-  job or a drift measurement runs, or while a command drains, is kept and
+  job or an oscillator job runs, or while a command drains, is kept and
   starts the job when the sequencer is free. A start of JOB_NONE ends at once
   with JOB_OK.
 * OP_JOB_END reports JOB_STEP_ERR when any bit of the step error is set and
@@ -342,7 +352,7 @@ against the device model.
 ========================================== ============================ ================
 Training list line                         Setting                      DFI cycles
 ========================================== ============================ ================
-``train_time mrw_tb 1``                    every step, P = 1            210,280
+``train_time mrw_tb 1``                    every step, P = 1            203,872
 ``train_full mrw_tb 3 +PASSES=3``          every step, P = 3, S = 8     278,903
 ``train_full mrw_tb 6`` (4 channels x 4)   every step                   694,536
 ========================================== ============================ ================

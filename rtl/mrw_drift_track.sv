@@ -18,9 +18,10 @@ module mrw_drift_track
     input logic     [NUM_CH*LANES_PER_CH-1:0] phy_gate_early,
     input logic     [NUM_CH*LANES_PER_CH-1:0] phy_gate_late,
 
-    // OSCILLATOR MEASUREMENT BY THE SEQUENCER
+    // OSCILLATOR JOBS OF THE SEQUENCER
     output logic                          drift_seq_osc_req,
     output logic       [        CH_W-1:0] drift_seq_osc_ch,
+    output logic                          drift_seq_osc_read,   // read job, else start job
     input  logic                          seq_drift_osc_done,
     input  logic       [ OSC_COUNT_W-1:0] seq_drift_osc_count,
     input  trim_data_t                    seq_drift_osc_base,
@@ -108,6 +109,7 @@ module mrw_drift_track
   // ---------------------------------------------------------------------
   localparam int unsigned UPD_CNT_W = 12;
   localparam int unsigned GRANT_WAIT_W = UPD_CNT_W + 1;
+  localparam int unsigned RUN_W = 16;
   localparam int unsigned DIFF_W = OSC_EST_W + 1;
   localparam int unsigned DESIRED_W = DIFF_W - OSC_FRAC_W;
   localparam int unsigned STEP_CALC_W = DESIRED_W + 1;
@@ -117,26 +119,39 @@ module mrw_drift_track
   localparam logic signed [STEP_CALC_W-1:0] STEP_LOW = -STEP_HIGH;
 
   typedef enum logic [2:0] {
-    SVC_IDLE    = 3'd0,
-    SVC_REQ     = 3'd1,  // phyupd requested, waiting for the window
-    SVC_MEASURE = 3'd2,  // sequencer reads the oscillator
-    SVC_DIVIDE  = 3'd3,
-    SVC_ROUND   = 3'd4,
-    SVC_STEP    = 3'd5,
-    SVC_APPLY   = 3'd6   // write steps wait for the window
-  } svc_state_e;
+    MEAS_IDLE    = 3'd0,
+    MEAS_REQ     = 3'd1,  // phyupd requested, waiting for the window
+    MEAS_START   = 3'd2,  // start job asked, OSC_START not yet taken
+    MEAS_RUN     = 3'd3,  // oscillator running
+    MEAS_READ    = 3'd4,  // read job asked
+    MEAS_CONVERT = 3'd5,
+    MEAS_APPLY   = 3'd6   // write steps wait for the window
+  } meas_phase_e;
 
   typedef struct packed {
-    svc_state_e                    state;
-    logic [CH_W-1:0]               ch;
-    logic [CH_W-1:0]               next_ch;     // first channel of the next due search
+    meas_phase_e             phase;
+    logic [GRANT_WAIT_W-1:0] grant_wait;  // closed cycles in a row
+    logic [RUN_W-1:0]        run_left;
+  } meas_t;
+
+  typedef enum logic [1:0] {
+    CONV_IDLE   = 2'd0,
+    CONV_DIVIDE = 2'd1,
+    CONV_ROUND  = 2'd2,
+    CONV_STEP   = 2'd3
+  } conv_state_e;
+
+  typedef struct packed {
     logic [NUM_CH-1:0]             due;
     logic [15:0]                   interval;
-    logic [GRANT_WAIT_W-1:0]       grant_wait;  // service cycles without a window
-    logic [NUM_CH-1:0]             phyupd_req;
-    logic                          osc_req;
+    logic                          job_valid;  // job asked of the sequencer
+    logic [CH_W-1:0]               job_ch;
+    logic                          job_read;   // read job, else start job
+    logic [CH_W-1:0]               next_ch;    // first channel of the next job search
+    conv_state_e                   conv;
+    logic [CH_W-1:0]               conv_ch;
     logic                          reject;
-    trim_data_t [LANES_PER_CH-1:0] applied;     // WR_OFS words at the read
+    trim_data_t [LANES_PER_CH-1:0] applied;    // WR_OFS words at the read
     logic signed [DIFF_W-1:0]      diff;
     logic signed [DESIRED_W-1:0]   desired;
   } osc_state_t;
@@ -147,25 +162,29 @@ module mrw_drift_track
   } write_lane_t;
 
   // Every channel is due while tracking is off, so a run starts by measuring all.
-  localparam osc_state_t OSC_IDLE_STATE = '{state: SVC_IDLE, due: '1, default: '0};
+  localparam osc_state_t OSC_IDLE_STATE = '{conv: CONV_IDLE, due: '1, default: '0};
 
   osc_state_t osc_q;
   osc_state_t osc_d;
+  meas_t [NUM_CH-1:0] meas_q;
+  meas_t [NUM_CH-1:0] meas_d;
   write_lane_t [NUM_LANES-1:0] write_q;
   write_lane_t [NUM_LANES-1:0] write_d;
 
-  logic [CH_IDX_W-1:0] svc_ch;
-  logic svc_grant;
-  logic grant_lost;
+  logic [CH_IDX_W-1:0] job_idx;
+  logic [CH_IDX_W-1:0] conv_idx;
+  logic start_done;
+  logic read_done;
   logic [15:0] interval_len;
   logic interval_end;
   logic [UPD_CNT_W:0] grant_limit;
-  logic [CH_IDX_W-1:0] due_pick;
-  logic due_found;
+  logic [NUM_CH-1:0] grant_lost;
+  logic [NUM_CH-1:0] write_pending;
+  logic [NUM_CH-1:0] job_ready;
+  logic [CH_IDX_W-1:0] job_pick;
+  logic job_found;
   logic count_reject;
   logic [OSC_COUNT_W-1:0] count_distance;
-  logic [NUM_LANES-1:0] svc_lanes;
-  logic svc_write_pending;
 
   logic div_start;
   logic div_clear;
@@ -179,28 +198,45 @@ module mrw_drift_track
   logic div_base_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign svc_ch = CH_IDX_W'(osc_q.ch);
-  assign svc_grant = dfi_eng_win_grant[svc_ch];
-  assign grant_lost = !svc_grant && ({1'b0, osc_q.grant_wait} >= {1'b0, grant_limit});
+  assign job_idx = CH_IDX_W'(osc_q.job_ch);
+  assign conv_idx = CH_IDX_W'(osc_q.conv_ch);
+  assign start_done = seq_drift_osc_done && osc_q.job_valid && !osc_q.job_read;
+  assign read_done = seq_drift_osc_done && osc_q.job_valid && osc_q.job_read;
   assign interval_len = (regs_eng_cfg.track_interval == '0) ? 16'd1 : regs_eng_cfg.track_interval;
   assign interval_end = ({1'b0, osc_q.interval} + 17'd1) >= {1'b0, interval_len};
 
   // The DFI unit withdraws its request after max(TPHYUPD_RESP, 1) cycles
-  // without ack, so a service gives up one cycle later than that.
+  // without ack, so a measurement gives up one cycle later than that.
   assign grant_limit = ((regs_eng_cfg.tphyupd_resp == '0) ? (UPD_CNT_W + 1)'(1) :
                         {1'b0, regs_eng_cfg.tphyupd_resp}) + (UPD_CNT_W + 1)'(1);
 
-  // NEXT DUE CHANNEL, ROUND ROBIN
-  // Unrolled over every start channel so that each due bit has a constant index.
+  // PER CHANNEL GIVE-UP, PENDING STEPS AND JOB READINESS
+  // A read waits for the converter, so its count is never held behind another.
   always_comb begin
-    due_pick  = '0;
-    due_found = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      grant_lost[ch] = !dfi_eng_win_grant[ch] &&
+                       ({1'b0, meas_q[ch].grant_wait} >= {1'b0, grant_limit});
+      write_pending[ch] = 1'b0;
+      for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+        write_pending[ch] |= write_q[ch*LANES_PER_CH+lane].pending;
+      end
+      job_ready[ch] = dfi_eng_win_grant[ch] &&
+                      ((meas_q[ch].phase == MEAS_START) ||
+                       ((meas_q[ch].phase == MEAS_READ) && (osc_q.conv == CONV_IDLE)));
+    end
+  end
+
+  // NEXT JOB, ROUND ROBIN
+  // Unrolled over every start channel so that each ready bit has a constant index.
+  always_comb begin
+    job_pick  = '0;
+    job_found = 1'b0;
     for (int start = 0; start < NUM_CH; start++) begin
       if (osc_q.next_ch == CH_W'(start)) begin
         for (int offset = NUM_CH - 1; offset >= 0; offset--) begin
-          if (osc_q.due[(start+offset)%NUM_CH]) begin
-            due_pick  = CH_IDX_W'((start + offset) % NUM_CH);
-            due_found = 1'b1;
+          if (job_ready[(start+offset)%NUM_CH]) begin
+            job_pick  = CH_IDX_W'((start + offset) % NUM_CH);
+            job_found = 1'b1;
           end
         end
       end
@@ -219,101 +255,138 @@ module mrw_drift_track
                    (count_distance > regs_eng_cfg.osc_window);
   end
 
-  // LANES OF THE CHANNEL IN SERVICE
+  // MEASUREMENT OF EACH CHANNEL
+  // A done that meets a lost window is still taken.
   always_comb begin
-    svc_lanes = '0;
-    svc_write_pending = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      for (int lane = 0; lane < LANES_PER_CH; lane++) begin
-        if (svc_ch == CH_IDX_W'(ch)) begin
-          svc_lanes[ch*LANES_PER_CH+lane] = 1'b1;
-          svc_write_pending |= write_q[ch*LANES_PER_CH+lane].pending;
+      logic own_job;
+      own_job = (job_idx == CH_IDX_W'(ch));
+      meas_d[ch] = meas_q[ch];
+
+      if (meas_q[ch].phase != MEAS_IDLE) begin
+        if (dfi_eng_win_grant[ch]) begin
+          meas_d[ch].grant_wait = '0;
+        end else if (!grant_lost[ch]) begin
+          meas_d[ch].grant_wait = meas_q[ch].grant_wait + 1'b1;
         end
+      end
+
+      unique case (meas_q[ch].phase)
+        MEAS_IDLE: begin
+          if (osc_q.due[ch]) begin
+            meas_d[ch].phase      = MEAS_REQ;
+            meas_d[ch].grant_wait = '0;
+          end
+        end
+
+        MEAS_REQ: begin
+          if (dfi_eng_win_grant[ch]) begin
+            meas_d[ch].phase = MEAS_START;
+          end else if (grant_lost[ch]) begin
+            meas_d[ch].phase = MEAS_IDLE;
+          end
+        end
+
+        MEAS_START: begin
+          if (start_done && own_job) begin
+            meas_d[ch].phase    = MEAS_RUN;
+            meas_d[ch].run_left = regs_eng_cfg.osc_runtime;
+          end else if (grant_lost[ch]) begin
+            meas_d[ch].phase = MEAS_IDLE;
+          end
+        end
+
+        MEAS_RUN: begin
+          if (grant_lost[ch]) begin
+            meas_d[ch].phase = MEAS_IDLE;
+          end else if (meas_q[ch].run_left == '0) begin
+            meas_d[ch].phase = MEAS_READ;
+          end else begin
+            meas_d[ch].run_left = meas_q[ch].run_left - 1'b1;
+          end
+        end
+
+        MEAS_READ: begin
+          if (read_done && own_job) begin
+            meas_d[ch].phase = count_reject ? MEAS_IDLE : MEAS_CONVERT;
+          end else if (grant_lost[ch]) begin
+            meas_d[ch].phase = MEAS_IDLE;
+          end
+        end
+
+        MEAS_CONVERT: begin
+          if (grant_lost[ch]) begin
+            meas_d[ch].phase = MEAS_IDLE;
+          end else if ((osc_q.conv == CONV_STEP) && (conv_idx == CH_IDX_W'(ch))) begin
+            meas_d[ch].phase = MEAS_APPLY;
+          end
+        end
+
+        MEAS_APPLY: begin
+          if (!write_pending[ch] || grant_lost[ch]) begin
+            meas_d[ch].phase = MEAS_IDLE;
+          end
+        end
+
+        default: meas_d[ch].phase = MEAS_IDLE;
+      endcase
+
+      if (!osc_run) begin
+        meas_d[ch] = '0;
       end
     end
   end
 
-  // SERVICE OF ONE CHANNEL
+  // JOBS, CONVERSION AND INTERVAL
   always_comb begin
     osc_d = osc_q;
-    osc_d.reject = 1'b0;
+    osc_d.reject = read_done && count_reject;
     div_start = 1'b0;
 
-    if (osc_q.state != SVC_IDLE) begin
-      if (svc_grant) begin
-        osc_d.grant_wait = '0;
-      end else if (!grant_lost) begin
-        osc_d.grant_wait = osc_q.grant_wait + 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (meas_q[ch].phase == MEAS_IDLE) begin
+        osc_d.due[ch] = 1'b0;
       end
     end
 
-    unique case (osc_q.state)
-      SVC_IDLE: begin
-        if (due_found) begin
-          osc_d.ch                   = CH_W'(due_pick);
-          osc_d.next_ch              = (32'(due_pick) + 1 >= NUM_CH) ? '0 : CH_W'(due_pick + 1'b1);
-          osc_d.due[due_pick]        = 1'b0;
-          osc_d.phyupd_req[due_pick] = 1'b1;
-          osc_d.grant_wait           = '0;
-          osc_d.state                = SVC_REQ;
-        end
+    // A job ends with its done pulse or when its channel gives up.
+    if (osc_q.job_valid) begin
+      if (seq_drift_osc_done || grant_lost[job_idx]) begin
+        osc_d.job_valid = 1'b0;
       end
+    end else if (job_found) begin
+      osc_d.job_valid = 1'b1;
+      osc_d.job_ch    = CH_W'(job_pick);
+      osc_d.job_read  = (meas_q[job_pick].phase == MEAS_READ);
+      osc_d.next_ch   = (32'(job_pick) + 1 >= NUM_CH) ? '0 : CH_W'(job_pick + 1'b1);
+    end
 
-      SVC_REQ: begin
-        if (svc_grant) begin
-          osc_d.osc_req = 1'b1;
-          osc_d.state   = SVC_MEASURE;
-        end else if (grant_lost) begin
-          osc_d.phyupd_req = '0;
-          osc_d.state      = SVC_IDLE;
-        end
-      end
-
-      // A done that meets a lost window is still taken.
-      SVC_MEASURE: begin
-        if (seq_drift_osc_done) begin
-          osc_d.osc_req = 1'b0;
-          osc_d.applied = seq_drift_osc_ofs;
-          if (count_reject) begin
-            osc_d.reject     = 1'b1;
-            osc_d.phyupd_req = '0;
-            osc_d.state      = SVC_IDLE;
-          end else begin
-            div_start   = 1'b1;
-            osc_d.state = SVC_DIVIDE;
-          end
-        end else if (grant_lost) begin
-          osc_d.osc_req    = 1'b0;
-          osc_d.phyupd_req = '0;
-          osc_d.state      = SVC_IDLE;
-        end
-      end
-
-      SVC_DIVIDE: begin
+    // one conversion at a time
+    unique case (osc_q.conv)
+      CONV_DIVIDE: begin
         if (div_now_done) begin
-          osc_d.diff  = $signed({1'b0, est_now}) - $signed({1'b0, est_base});
-          osc_d.state = SVC_ROUND;
+          osc_d.diff = $signed({1'b0, est_now}) - $signed({1'b0, est_base});
+          osc_d.conv = CONV_ROUND;
         end
       end
-
-      SVC_ROUND: begin
+      CONV_ROUND: begin
         osc_d.desired = DESIRED_W'((osc_q.diff + ROUND_HALF) >>> OSC_FRAC_W);
-        osc_d.state   = SVC_STEP;
+        osc_d.conv    = CONV_STEP;
       end
-
-      SVC_STEP: begin
-        osc_d.state = SVC_APPLY;
+      CONV_STEP: begin
+        osc_d.conv = CONV_IDLE;
       end
-
-      SVC_APPLY: begin
-        if (!svc_write_pending || grant_lost) begin
-          osc_d.phyupd_req = '0;
-          osc_d.state      = SVC_IDLE;
-        end
-      end
-
-      default: osc_d.state = SVC_IDLE;
+      default: ;
     endcase
+    if ((osc_q.conv != CONV_IDLE) && grant_lost[conv_idx]) begin
+      osc_d.conv = CONV_IDLE;
+    end
+    if (read_done && !count_reject) begin
+      div_start     = 1'b1;
+      osc_d.applied = seq_drift_osc_ofs;
+      osc_d.conv_ch = osc_q.job_ch;
+      osc_d.conv    = CONV_DIVIDE;
+    end
 
     // INTERVAL TIMER
     if (interval_end) begin
@@ -330,33 +403,34 @@ module mrw_drift_track
 
   // WRITE STEPS
   always_comb begin
-    for (int idx = 0; idx < NUM_LANES; idx++) begin
-      logic signed [STEP_CALC_W-1:0] offset_error;
-      write_d[idx] = write_q[idx];
-      offset_error = STEP_CALC_W'(osc_q.desired) -
-          STEP_CALC_W'($signed(osc_q.applied[idx%LANES_PER_CH]));
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+        logic signed [STEP_CALC_W-1:0] offset_error;
+        write_d[ch*LANES_PER_CH+lane] = write_q[ch*LANES_PER_CH+lane];
+        offset_error = STEP_CALC_W'(osc_q.desired) - STEP_CALC_W'($signed(osc_q.applied[lane]));
 
-      if (write_applied[idx]) begin
-        write_d[idx] = '0;
-      end
-
-      if (svc_lanes[idx] && (osc_q.state == SVC_REQ) && svc_grant) begin
-        write_d[idx] = '0;
-      end
-
-      if (svc_lanes[idx] && (osc_q.state == SVC_STEP)) begin
-        if (offset_error > STEP_HIGH) begin
-          write_d[idx].step = STEP_W'(STEP_HIGH);
-        end else if (offset_error < STEP_LOW) begin
-          write_d[idx].step = STEP_W'(STEP_LOW);
-        end else begin
-          write_d[idx].step = STEP_W'(offset_error);
+        if (write_applied[ch*LANES_PER_CH+lane]) begin
+          write_d[ch*LANES_PER_CH+lane] = '0;
         end
-        write_d[idx].pending = (offset_error != '0);
-      end
 
-      if (!osc_run) begin
-        write_d[idx] = '0;
+        if ((meas_q[ch].phase == MEAS_REQ) && dfi_eng_win_grant[ch]) begin
+          write_d[ch*LANES_PER_CH+lane] = '0;
+        end
+
+        if ((osc_q.conv == CONV_STEP) && (conv_idx == CH_IDX_W'(ch)) && !grant_lost[ch]) begin
+          if (offset_error > STEP_HIGH) begin
+            write_d[ch*LANES_PER_CH+lane].step = STEP_W'(STEP_HIGH);
+          end else if (offset_error < STEP_LOW) begin
+            write_d[ch*LANES_PER_CH+lane].step = STEP_W'(STEP_LOW);
+          end else begin
+            write_d[ch*LANES_PER_CH+lane].step = STEP_W'(offset_error);
+          end
+          write_d[ch*LANES_PER_CH+lane].pending = (offset_error != '0);
+        end
+
+        if (!osc_run) begin
+          write_d[ch*LANES_PER_CH+lane] = '0;
+        end
       end
     end
   end
@@ -364,12 +438,15 @@ module mrw_drift_track
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       osc_q   <= OSC_IDLE_STATE;
+      meas_q  <= '0;
       write_q <= '0;
     end else if (safe_eng_abort) begin
       osc_q   <= OSC_IDLE_STATE;
+      meas_q  <= '0;
       write_q <= '0;
     end else begin
       osc_q   <= osc_d;
+      meas_q  <= meas_d;
       write_q <= write_d;
     end
   end
@@ -463,19 +540,25 @@ module mrw_drift_track
     end
   end
 
-  assign eng_dfi_phyupd_req   = osc_q.phyupd_req;
-  assign drift_seq_osc_req    = osc_q.osc_req;
-  assign drift_seq_osc_ch     = osc_q.ch;
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      eng_dfi_phyupd_req[ch] = (meas_q[ch].phase != MEAS_IDLE);
+    end
+  end
+
+  assign drift_seq_osc_req    = osc_q.job_valid;
+  assign drift_seq_osc_ch     = osc_q.job_ch;
+  assign drift_seq_osc_read   = osc_q.job_read;
   assign drift_eng_osc_reject = osc_q.reject;
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;
-  localparam int unsigned STATE_W = $bits(lane_q) + $bits(osc_q) + $bits(write_q);
+  localparam int unsigned STATE_W = $bits(lane_q) + $bits(osc_q) + $bits(meas_q) + $bits(write_q);
   localparam int unsigned SIG_CHUNKS = (STATE_W + SIG_W - 1) / SIG_W;
 
   logic [SIG_CHUNKS*SIG_W-1:0] state_bits;
 
-  assign state_bits = (SIG_CHUNKS * SIG_W)'({lane_q, osc_q, write_q});
+  assign state_bits = (SIG_CHUNKS * SIG_W)'({lane_q, osc_q, meas_q, write_q});
 
   always_comb begin
     drift_eng_signature = div_now_signature ^ div_base_signature;

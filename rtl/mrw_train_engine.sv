@@ -110,6 +110,7 @@ module mrw_train_engine
   // SEQUENCER TO DRIFT TRACKER
   logic                               drift_seq_osc_req;
   logic       [        CH_W-1:0]      drift_seq_osc_ch;
+  logic                               drift_seq_osc_read;
   logic                               seq_drift_osc_done;
   logic       [ OSC_COUNT_W-1:0]      seq_drift_osc_count;
   trim_data_t                         seq_drift_osc_base;
@@ -202,6 +203,7 @@ module mrw_train_engine
       .pat_seq_unit_pass    (pat_seq_unit_pass),
       .drift_seq_osc_req    (drift_seq_osc_req),
       .drift_seq_osc_ch     (drift_seq_osc_ch),
+      .drift_seq_osc_read   (drift_seq_osc_read),
       .seq_drift_osc_done   (seq_drift_osc_done),
       .seq_drift_osc_count  (seq_drift_osc_count),
       .seq_drift_osc_base   (seq_drift_osc_base),
@@ -306,6 +308,7 @@ module mrw_train_engine
       .phy_gate_late       (phy_gate_late),
       .drift_seq_osc_req   (drift_seq_osc_req),
       .drift_seq_osc_ch    (drift_seq_osc_ch),
+      .drift_seq_osc_read  (drift_seq_osc_read),
       .seq_drift_osc_done  (seq_drift_osc_done),
       .seq_drift_osc_count (seq_drift_osc_count),
       .seq_drift_osc_base  (seq_drift_osc_base),

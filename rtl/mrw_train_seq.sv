@@ -102,6 +102,7 @@ module mrw_train_seq
     // DRIFT TRACKER
     input  logic                          drift_seq_osc_req,
     input  logic       [        CH_W-1:0] drift_seq_osc_ch,
+    input  logic                          drift_seq_osc_read,   // read job, else start job
     output logic                          seq_drift_osc_done,
     output logic       [ OSC_COUNT_W-1:0] seq_drift_osc_count,
     output trim_data_t                    seq_drift_osc_base,
@@ -142,7 +143,8 @@ module mrw_train_seq
     uc_addr_t              pc;
     logic                  start_pending;  // start seen while busy
     job_e                  start_job;
-    logic                  drift;          // the job is a drift measurement
+    logic                  drift;          // the job is an oscillator job of the tracker
+    logic                  drift_read;     // oscillator read, else oscillator start
     logic [CH_W-1:0]       ch;
     step_e                 step;
     logic                  step_active;
@@ -190,8 +192,9 @@ module mrw_train_seq
   logic                          step_over;
   logic                          job_request;
   job_e                          job_selected;
+  logic                          drift_match;  // the tracker still asks for this job
   logic                          drift_hold;  // a drift command waits for its window
-  logic                          drift_quit;  // the drift measurement is given up
+  logic                          drift_quit;  // the oscillator job is given up
   logic                          win_grant;  // window open on the channel
   logic       [             7:0] mrw_opcode;
   logic       [  UNIT_CNT_W-1:0] inst_unit_count;
@@ -235,7 +238,9 @@ module mrw_train_seq
   assign job_selected = dfi_eng_job_start ? dfi_eng_job : ctrl_q.start_job;
   assign mrw_opcode = inst.vref ? {regs_eng_mrt_rd_data.opcode[7], scratch[6:0]}
                                 : regs_eng_mrt_rd_data.opcode;
-  assign drift_quit = ctrl_q.drift && (!drift_seq_osc_req || job_request);
+  assign drift_match = drift_seq_osc_req && (drift_seq_osc_ch == ctrl_q.ch) &&
+                       (drift_seq_osc_read == ctrl_q.drift_read);
+  assign drift_quit = ctrl_q.drift && (!drift_match || job_request);
   assign drift_hold = ctrl_q.drift && !win_grant;
 
   always_comb begin
@@ -330,6 +335,7 @@ module mrw_train_seq
           ctrl_d.start_pending = 1'b0;
           ctrl_d.start_job = JOB_NONE;
           ctrl_d.drift = 1'b0;
+          ctrl_d.drift_read = 1'b0;
           ctrl_d.ch = '0;
           ctrl_d.step_err = '0;
           ctrl_d.eye_clear = 1'b1;
@@ -347,8 +353,9 @@ module mrw_train_seq
           endcase
         end else if (drift_seq_osc_req && !issue_cmd_busy) begin
           ctrl_d.drift = 1'b1;
+          ctrl_d.drift_read = drift_seq_osc_read;
           ctrl_d.ch = drift_seq_osc_ch;
-          ctrl_d.pc = L_DRIFT;
+          ctrl_d.pc = drift_seq_osc_read ? L_DRIFT_READ : L_DRIFT_START;
           ctrl_d.state = SEQ_DECODE;
         end
       end
@@ -357,7 +364,7 @@ module mrw_train_seq
         unique case (inst.op)
           OP_JOB_END: begin
             if (ctrl_q.drift) begin
-              ctrl_d.osc_done = drift_seq_osc_req;
+              ctrl_d.osc_done = drift_match;
               ctrl_d.drift = 1'b0;
             end else begin
               ctrl_d.job_done   = 1'b1;

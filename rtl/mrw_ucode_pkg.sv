@@ -12,7 +12,7 @@ package mrw_ucode_pkg;
   typedef logic [UC_ADDR_W-1:0] uc_addr_t;
 
   typedef enum logic [4:0] {
-    OP_JOB_END      = 5'd0,   // job done pulse, or the drift measurement's done pulse
+    OP_JOB_END      = 5'd0,   // job done pulse, or the oscillator job's done pulse
     OP_STEP_BEGIN   = 5'd1,   // start step timer, or branch to target if the step is off
     OP_STEP_END     = 5'd2,
     OP_CH_LOOP      = 5'd3,   // next channel and branch to target, or fall through
@@ -140,7 +140,8 @@ package mrw_ucode_pkg;
   localparam uc_addr_t L_CLOSE_WB = 8'd117;
   localparam uc_addr_t L_TRAIN_END = 8'd130;
   localparam uc_addr_t L_RESTORE = 8'd132;
-  localparam uc_addr_t L_DRIFT = 8'd140;
+  localparam uc_addr_t L_DRIFT_START = 8'd140;
+  localparam uc_addr_t L_DRIFT_READ = 8'd142;
 
   // ---------------------------------------------------------------------
   // INSTRUCTION BUILDERS
@@ -410,14 +411,14 @@ package mrw_ucode_pkg;
       L_RESTORE + 5: uc_plain(OP_WAIT),
       L_RESTORE + 6: uc_branch(OP_JMP, L_CLOSE),
 
-      // DRIFT MEASUREMENT, commands only inside the channel's window
-      L_DRIFT: uc_slot(OP_TRD_WORD, 5'(SLOT_OSC_BASE)),
-      L_DRIFT + 1: uc_units(OP_TRD_UNITS, UNITS_LANES, 5'(SLOT_WR_OFS)),
-      L_DRIFT + 2: uc_cmd(CMD_OSC_START),
-      L_DRIFT + 3: uc_wait(WAIT_OSC),
-      L_DRIFT + 4: uc_mrr(MRT_OSC_LSB, PAT_LO),
-      L_DRIFT + 5: uc_mrr(MRT_OSC_MSB, PAT_HI),
-      L_DRIFT + 6: uc_plain(OP_JOB_END),
+      // OSCILLATOR JOBS OF THE TRACKER, commands only inside the channel's window
+      L_DRIFT_START: uc_cmd(CMD_OSC_START),
+      L_DRIFT_START + 1: uc_plain(OP_JOB_END),
+      L_DRIFT_READ: uc_slot(OP_TRD_WORD, 5'(SLOT_OSC_BASE)),
+      L_DRIFT_READ + 1: uc_units(OP_TRD_UNITS, UNITS_LANES, 5'(SLOT_WR_OFS)),
+      L_DRIFT_READ + 2: uc_mrr(MRT_OSC_LSB, PAT_LO),
+      L_DRIFT_READ + 3: uc_mrr(MRT_OSC_MSB, PAT_HI),
+      L_DRIFT_READ + 4: uc_plain(OP_JOB_END),
       default: uc_plain(OP_JOB_END)
   };
   // verilog_format: on

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 40
+cover: depth 50
 
 [engines]
 prove: abc pdr

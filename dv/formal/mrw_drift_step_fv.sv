@@ -40,6 +40,7 @@ module mrw_drift_step_fv
   logic        [      15:0] drift_eng_signature;
   logic                     drift_seq_osc_req;
   logic        [  CH_W-1:0] drift_seq_osc_ch;
+  logic                     drift_seq_osc_read;
   logic                     drift_eng_osc_reject;
 
   mrw_drift_track #(
@@ -56,6 +57,7 @@ module mrw_drift_step_fv
       .phy_gate_late       (phy_gate_late),
       .drift_seq_osc_req   (drift_seq_osc_req),
       .drift_seq_osc_ch    (drift_seq_osc_ch),
+      .drift_seq_osc_read  (drift_seq_osc_read),
       .seq_drift_osc_done  (seq_drift_osc_done),
       .seq_drift_osc_count (seq_drift_osc_count),
       .seq_drift_osc_base  (seq_drift_osc_base),
@@ -83,8 +85,8 @@ module mrw_drift_step_fv
   end
 
   // REQUESTS
-  // One channel is measured at a time, only after a cycle with TRACK_EN set and
-  // no handshake or abort, and the sequencer is asked only for that channel.
+  // A channel is measured only after a cycle with TRACK_EN set and no handshake
+  // or abort, and the sequencer is asked only for a channel being measured.
   logic run_q = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -92,7 +94,6 @@ module mrw_drift_step_fv
   end
 
   always_comb begin
-    if (started_q) assert ((eng_dfi_phyupd_req & (eng_dfi_phyupd_req - 1'b1)) == '0);
     if (started_q && eng_dfi_phyupd_req != '0) assert (run_q);
     if (started_q && drift_seq_osc_req) assert (eng_dfi_phyupd_req[drift_seq_osc_ch]);
   end
