@@ -162,6 +162,11 @@ data and ``cmd_req_last`` set, before any other command. A second beat that
 was already on offer stays on offer instead. Like any command, it waits
 while its channel has a stale response.
 
+The owed and stale counts, the judgement of each response and the state of
+an open FIFO_WR are kept twice, once for each lockstep engine and each on
+that engine's own copy of the response stream. A difference between the
+two is a lockstep mismatch (see Safe state).
+
 Beat layout. Bit ``dq * 8 + t`` of a beat is transfer ``t`` (0 to 7) of DQ
 ``dq`` of the channel, where ``dq = lane * 8 + bit``. In a two-beat burst,
 beat 0 holds transfers 0 to 7 and beat 1 transfers 8 to 15. An MRR returns

@@ -1,33 +1,41 @@
 Lockstep wrapper
 ================
 
-The lockstep wrapper (``mrw_lockstep``) holds two copies of the training
-engine. Engine A (``u_engine_a``) takes its inputs directly and its
-outputs drive the rest of the block. Engine B (``u_engine_b``) runs the same
-work two cycles later, and a registered comparator checks that both engines
-produce the same outputs. Every flop of the wrapper is reset by the block
-reset.
+The lockstep wrapper (``mrw_lockstep``) holds two sides, each with a
+training engine and a response filter (*Response filter*). Side A
+(``u_engine_a`` and ``u_filter_a``) takes its inputs directly and its
+outputs drive the rest of the block. Side B (``u_engine_b`` and
+``u_filter_b``) runs the same work two cycles later, and a registered
+comparator checks that both sides produce the same outputs. Every flop of
+the wrapper is reset by the block reset.
 
-Engine B's timing
------------------
+Side B's timing
+---------------
 
 Every engine input except the clock is packed into one vector and shifted
-through two reset flops, and engine B takes the second stage. Engine B's
-reset is the block reset passed through the reset synchronizer wrapper, so
-it asserts with the block reset and releases two clock edges later. Engine B
+through two reset flops, and engine B takes the second stage. The filter
+inputs from outside the wrapper (the raw response beats, ``cmd_req_ready``
+of the port, the offer after the recovery multiplexer and the recovery
+unit's hold flag) form a second vector with its own two reset flops, and
+filter B takes its second stage. Engine B's reset, also used by filter B,
+is the block reset passed through the reset synchronizer wrapper, so it
+asserts with the block reset and releases two clock edges later. Side B
 therefore sees, two cycles late, exactly the inputs and reset release that
-engine A saw. ``safe_eng_abort`` is one of the delayed inputs, and so are
-the response beats, which come from the response filter (*Response
-filter*), so both engines see the same filtered stream.
+side A saw.
+
+Inside a side, the filter's beats go to the side's engine, and the engine's
+job end and command offer go to the side's filter. Filter A's port-side
+outputs (``filt_cmd_valid``, ``filt_rec_cmd_ready``, ``filt_rec_block``,
+the FIFO_WR finish request and the register-file pulses) leave the wrapper.
 
 Comparator
 ----------
 
-Engine A's outputs are packed in the same order and delayed by two reset
-flops. In cycle t the delayed copy holds engine A's outputs of cycle t - 2,
-which are compared with engine B's outputs of cycle t.
+Side A's outputs are packed in the same order and delayed by two reset
+flops. In cycle t the delayed copy holds side A's outputs of cycle t - 2,
+which are compared with side B's outputs of cycle t.
 
-The outputs are compared in five groups:
+The outputs are compared in six groups:
 
 ===== ====================================================================
 Group Outputs
@@ -38,13 +46,22 @@ Group Outputs
 4     ``eng_dfi_phyupd_req``, ``eng_dfi_step_pending``, ``eng_dfi_job_done``,
       ``eng_dfi_job_status``, ``eng_dfi_timeout_ch``, ``eng_dfi_step_err``,
       ``eng_regs_osc_reject``
-5     ``eng_ls_signature``
+5     side signature, the engine's ``eng_ls_signature`` XOR the filter's
+      ``filt_ls_signature``
+6     filter outputs: command valid, ready and hold, FIFO_WR finish request,
+      its channel and open flag, the filtered beat's valid, channel and last
+      flag, ``filt_regs_rsp_err``, ``filt_regs_drain_timeout`` and
+      ``filt_regs_drain_ch``
 ===== ====================================================================
 
 Each group's bitwise XOR is OR-reduced, so a difference in any number of
-bits is seen, and the five results are registered. The OR of that register
+bits is seen, and the six results are registered. The OR of that register
 is registered again and leaves the wrapper as ``ls_safe_mismatch``. A
 difference in cycle t therefore shows on ``ls_safe_mismatch`` in cycle t + 2.
+The wrapper's ``eng_ls_signature`` output is side A's signature.
+
+The filtered beat data is left out of group 6. The filter's data register
+is part of its signature, so a flipped data bit is still seen.
 
 Priming
 -------
@@ -64,3 +81,6 @@ Decisions not fixed by the specification
 * The comparator has two register stages, so the detection latency from the
   first differing output is four cycles, as counted in the safe-state
   unit's design note.
+* The filter is duplicated rather than protected by a code on its counts,
+  because a copy also checks the hold, consume and finish decisions made
+  from the counts, and the filter is small next to an engine.

@@ -1,14 +1,21 @@
 Response filter
 ===============
 
-``mrw_rsp_filter`` sits in ``mrw_top`` between the command-response port
-and the lockstep unit. It keeps, per channel, the count of responses owed to
-the engines and the count of stale responses, consumes the stale ones, and
-holds back commands of a channel while it has stale responses. Both engines
-get the filtered beats, engine B two cycles later through the lockstep
-input delay as before, so they never disagree about a beat the filter
-removed. The rules are those of *Morwong-PHY interface specification*,
-section Owed responses.
+``mrw_rsp_filter`` keeps, per channel, the count of responses owed to the
+engines and the count of stale responses, consumes the stale ones, holds
+back commands of a channel while it has stale responses, and asks for the
+second beat of a FIFO_WR that a stop left open. The rules are those of
+*Morwong-PHY interface specification*, section Owed responses.
+
+We place one copy on each side of the lockstep wrapper (*Lockstep
+wrapper*). Copy A (``u_filter_a``) takes the command-response port and the
+command port after the recovery multiplexer as they are, feeds engine A and
+drives the port-side outputs of the block. Copy B (``u_filter_b``) takes the
+same inputs two cycles late, feeds engine B and drives nothing outside the
+wrapper. Its outputs are compared with copy A's, and each copy's state is
+folded into its side's signature, so an upset in either copy's counts is
+caught like an engine upset instead of feeding both engines the same wrong
+data.
 
 Counting
 --------
@@ -23,7 +30,8 @@ offer.
 
 A stop is one of:
 
-* engine A's job end with status JOB_TIMEOUT (a step limit);
+* the job end of the side's own engine with status JOB_TIMEOUT (a step
+  limit);
 * the first cycle of ``safe_eng_abort``.
 
 In a stop cycle, and in every cycle of the abort, the owed count of every
@@ -43,7 +51,7 @@ that response, made at its first beat:
 Counts at the first beat                  Judgement    Beats
 ========================================= ============ ===========================================
 stale count above 0                       stale        consumed, last beat takes one off stale
-stale 0, owed above 0                     pass         registered and given to the engines
+stale 0, owed above 0                     pass         registered and given to the side's engine
 both 0, or a channel at or above NUM_CH   drop         discarded, ``filt_regs_rsp_err`` pulses
 ========================================= ============ ===========================================
 
@@ -51,8 +59,8 @@ A stop in the middle of a passing response turns its judgement to stale,
 because that response was owed at the stop. Its remaining beats are
 consumed, so an idle or aborted engine never sees half a response.
 
-The filtered beat is registered, so the engines see every response one
-cycle later than the port. Responses have no ready and the probes count
+The filtered beat is registered, so engine A sees every response one cycle
+later than the port and engine B three cycles later. Responses have no ready and the probes count
 them as they come, so the extra cycle changes no result.
 
 Command hold
@@ -70,6 +78,22 @@ hold are the ones the stop left behind.
 ``mrw_recovery`` is told with ``filt_rec_block`` when its offer, or engine
 A's, is held back. It then does not load its hold register and does not run
 its offer timer, since nothing is on the port.
+
+FIFO_WR finish
+--------------
+
+After a stop the engines never send beat 1 of a FIFO_WR whose beat 0 was
+taken, unless it is already on offer. The filter records every FIFO_WR beat
+taken on the port (``fifo_open_q`` and ``fifo_ch_q``). A stop arms
+``stop_armed_q``, which stays set until no burst is open and nothing the
+engines left is on offer or held. While it is set, a burst is open, and
+neither engine A nor the recovery unit's hold has an offer,
+``filt_rec_fin_valid`` rises and the recovery unit offers beat 1 with zero
+data and ``cmd_req_last`` set, ahead of its own MRWs. The request falls
+after that beat is taken. ``filt_rec_fin_open`` tells the recovery unit
+that a stopped burst may still need its beat, so it waits before its first
+MRW. Like any command, the finishing beat waits while its channel has a
+stale response.
 
 Drain time-out
 --------------
@@ -90,15 +114,16 @@ Ports
 -----
 
 The port table is in *Morwong-PHY units and internal interfaces*, section
-Around the engines.
+Around the engines. Besides those ports each copy drives
+``filt_ls_signature[63:0]``, the XOR of its state flops taken 64 bits at a
+time. A single flipped bit therefore always changes the signature.
 
 Limits
 ------
 
-* The filter is outside the lockstep, so an upset in one of its flops
-  reaches both engines the same way and is not detected by the
-  comparator. It holds no trim or configuration, only counts that a later
-  response or the drain time-out corrects.
 * After a drain time-out the block cannot tell a late stale response from
   a response of a later command of the same channel. A late beat is
   then passed on or dropped by the counts, as the specification states.
+* The filtered beat data is not compared as an output. A flipped data bit
+  shows in the signature, and a beat passed on with wrong data also makes
+  the engines disagree.

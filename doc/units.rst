@@ -21,9 +21,9 @@ Module               Holds
 ``mrw_trim_driver``  active bank, decoders, trim bus, gating, loads, mirror
 ``mrw_dfi_ctrl``     DFI handshake, job selection, update windows
 ``mrw_safe_state``   fault latch, cause capture, freeze, default load
-``mrw_recovery``     training-mode exits and default Vref MRWs after an abort, FIFO_WR finish
-``mrw_rsp_filter``   owed and stale response counts, stale drain, command hold
-``mrw_lockstep``     engines A and B, delay lines, comparator
+``mrw_recovery``     training-mode exits and default Vref MRWs after an abort, FIFO_WR finish offer
+``mrw_rsp_filter``   owed and stale counts, stale drain, command hold, open FIFO_WR, one a side
+``mrw_lockstep``     engines A and B, response filters A and B, delay lines, comparator
 ``mrw_train_engine`` one training engine
 ``mrw_train_seq``    micro-sequencer
 ``mrw_ucode_pkg``    micro-instruction format and program ROM
@@ -60,9 +60,9 @@ a behavioural array.
 Engine boundary
 ---------------
 
-``mrw_lockstep`` delays every engine input by two cycles for engine B and
-compares engine A's outputs, delayed two cycles, with engine B's. The engine
-ports are:
+``mrw_lockstep`` delays every engine and filter input by two cycles for
+side B and compares side A's outputs, delayed two cycles, with side B's
+(see *Lockstep wrapper*). The engine ports are:
 
 ========================= === ============== ==============================================
 Port                      Dir Type           Meaning
@@ -101,7 +101,10 @@ Port                      Dir Type           Meaning
 
 Everything listed as an engine output is compared. The signature is the
 concatenation of the sequencer's, eye search's, pattern unit's and drift
-tracker's 16-bit folds (in that order, sequencer in the top bits).
+tracker's 16-bit folds (in that order, sequencer in the top bits). The
+wrapper XORs the side's filter signature into it before the comparison.
+Inside the wrapper the engine's response inputs come from its side's
+filter, and the wrapper takes the raw response port instead.
 
 Inside the engine
 ~~~~~~~~~~~~~~~~~
@@ -368,41 +371,48 @@ fault, and answers with ``rec_dfi_done``, ``rec_dfi_timeout`` and
 ``rec_dfi_timeout_ch``. While it runs, ``mrw_top`` drives the command port and
 the MR-table read port of ``mrw_apb_regs`` from it (``mux_cmd_*``,
 ``mux_regs_mrt_rd_*``), and a command that engine A had on offer is held on
-the port until it is taken. After a stop it also sends beat 1 of a FIFO_WR
-whose beat 0 was taken, ahead of every other command. It sees the port
-through the response filter: ``filt_rec_cmd_ready`` is the ready of the port
-gated by the filter's hold, ``filt_rec_block`` says the current offer is held
-back, and ``filt_rec_stop`` pulses at a stop.
+the port until it is taken. After a stop it also offers beat 1 of a
+FIFO_WR whose beat 0 was taken, ahead of every other command, when filter A
+asks for it (``filt_rec_fin_valid``). It sees the port through filter A:
+``filt_rec_cmd_ready`` is the ready of the port gated by the filter's hold,
+and ``filt_rec_block`` says the current offer is held back.
 
-``mrw_rsp_filter #(NUM_CH, LANES_PER_CH)`` sits on the command-response port
-ahead of ``mrw_lockstep``, so both engines see the same filtered beats, and
-gates the command-request port after the recovery multiplexer. Its design
-note is *Response filter*.
+``mrw_rsp_filter #(NUM_CH, LANES_PER_CH)`` is placed twice inside
+``mrw_lockstep``, one copy a side. Copy A filters the command-response port
+for engine A and gates the command-request port after the recovery
+multiplexer, and copy B does the same two cycles later for engine B. Its
+design note is *Response filter*. The ports of one copy are:
 
 =========================== === ============== ==================================================
 Port                        Dir Type           Meaning
 =========================== === ============== ==================================================
 ``safe_eng_abort``          in  logic          engines held in abort, its first cycle is a stop
-``eng_filt_job_done``       in  logic          engine A's job end, a stop with JOB_TIMEOUT
+``eng_filt_job_done``       in  logic          the side's job end, a stop with JOB_TIMEOUT
 ``eng_filt_job_status``     in  job_status_e   with the job end
 ``regs_filt_step_limit``    in  [23:0]         STEP_LIMIT of the active set point
-``filt_rec_stop``           out logic          pulse, the engines were stopped
 ``mux_filt_cmd_valid``      in  logic          offer of the recovery multiplexer
 ``mux_filt_cmd_ch``         in  [1:0]          its channel
 ``mux_filt_cmd_op``         in  cmd_op_e       its operation
+``mux_filt_cmd_last``       in  logic          its ``cmd_req_last``
 ``cmd_req_ready``           in  logic          from the port
 ``filt_cmd_valid``          out logic          ``cmd_req_valid`` of the port
 ``filt_rec_cmd_ready``      out logic          ready to the recovery unit and, through it, engine A
 ``filt_rec_block``          out logic          the offer is held back this cycle
+``eng_filt_cmd_valid``      in  logic          the side's engine offers a command
+``rec_filt_hold_valid``     in  logic          the recovery unit holds an engine offer
+``filt_rec_fin_valid``      out logic          offer beat 1 of the open FIFO_WR
+``filt_rec_fin_ch``         out [1:0]          its channel
+``filt_rec_fin_open``       out logic          a stopped burst may still need beat 1
 ``cmd_rsp_valid``           in  logic          from the port
 ``cmd_rsp_ch``              in  [1:0]
 ``cmd_rsp_last``            in  logic
 ``cmd_rsp_data``            in  [BEAT_W-1:0]
-``filt_eng_rsp_valid``      out logic          filtered beat to the lockstep unit, registered
+``filt_eng_rsp_valid``      out logic          filtered beat to the side's engine, registered
 ``filt_eng_rsp_ch``         out [1:0]
 ``filt_eng_rsp_last``       out logic
 ``filt_eng_rsp_data``       out [BEAT_W-1:0]
 ``filt_regs_rsp_err``       out logic          pulse, a beat owed nothing was dropped
 ``filt_regs_drain_timeout`` out logic          pulse, stale responses were given up
 ``filt_regs_drain_ch``      out [1:0]          lowest channel given up, with the pulse
+``filt_ls_signature``       out [63:0]         XOR fold of every filter state flop
 =========================== === ============== ==================================================

@@ -1,4 +1,4 @@
-// Recovery MRWs after an aborted or timed-out job, the FIFO_WR finish and the offer hold of the command port.
+// Recovery MRWs after an aborted or timed-out job, the offer of the FIFO_WR finish and the offer hold of the command port.
 module mrw_recovery
   import mrw_pkg::*;
 #(
@@ -34,9 +34,12 @@ module mrw_recovery
     output logic                  rec_eng_cmd_ready,
 
     // COMMAND PORT
-    input  logic                  filt_rec_stop,       // pulse, the engines were stopped
-    input  logic                  filt_rec_block,      // the offer is held back this cycle
+    input  logic                  filt_rec_block,       // the offer is held back this cycle
     input  logic                  filt_rec_cmd_ready,
+    input  logic                  filt_rec_fin_valid,   // beat 1 of an open FIFO_WR is owed
+    input  logic     [  CH_W-1:0] filt_rec_fin_ch,
+    input  logic                  filt_rec_fin_open,    // a stopped burst may still need it
+    output logic                  rec_filt_hold_valid,
     output logic                  rec_cmd_sel,
     output logic                  rec_cmd_valid,
     output cmd_req_t              rec_cmd_req,
@@ -114,19 +117,10 @@ module mrw_recovery
   logic       [MRT_IDX_W-1:0] rd_idx_d;
 
   // FIFO_WR FINISH
-  logic                       fifo_open_q;  // beat 0 taken, beat 1 not yet
-  logic                       fifo_open_d;
-  logic       [     CH_W-1:0] fifo_ch_q;
-  logic       [     CH_W-1:0] fifo_ch_d;
-  logic                       stop_armed_q;  // a stopped engine may leave a FIFO_WR open
-  logic                       stop_armed_d;
-  logic                       fin_valid_q;  // beat 1 of our own on offer
-  logic                       fin_valid_d;
+  logic                       fin_valid;
   cmd_req_t                   fin_req;
 
   // PORT VIEW
-  cmd_op_e                    port_op;
-  logic                       port_last;
   logic                       port_valid;
   logic       [     CH_W-1:0] port_ch;
   logic                       port_take;
@@ -137,14 +131,14 @@ module mrw_recovery
   logic       [   VREF_W-1:0] wr_code;
 
   // Offer priority: held engine command, FIFO_WR finish, recovery MRW
-  assign rec_cmd_sel   = hold_valid_q || fin_valid_q || own_valid_q;
+  assign rec_cmd_sel   = hold_valid_q || fin_valid || own_valid_q;
   assign rec_cmd_valid = rec_cmd_sel;
   assign rec_cmd_data  = hold_valid_q ? hold_data_q : '0;
 
   always_comb begin
     if (hold_valid_q) begin
       rec_cmd_req = hold_req_q;
-    end else if (fin_valid_q) begin
+    end else if (fin_valid) begin
       rec_cmd_req = fin_req;
     end else begin
       rec_cmd_req = own_req_q;
@@ -153,14 +147,12 @@ module mrw_recovery
 
   // The response filter may hold an offer back. It is not on the port then,
   // so it neither runs the offer timer nor loads the hold.
-  assign port_op = rec_cmd_sel ? rec_cmd_req.op : eng_cmd_req.op;
-  assign port_last = rec_cmd_sel ? rec_cmd_req.last : eng_cmd_req.last;
   assign port_valid = (rec_cmd_sel || eng_cmd_valid) && !filt_rec_block;
   assign port_ch = rec_cmd_sel ? rec_cmd_req.ch : eng_cmd_req.ch;
   assign port_take = port_valid && filt_rec_cmd_ready;
-  assign port_busy = hold_valid_q || eng_cmd_valid || fin_valid_q || (stop_armed_q && fifo_open_q);
+  assign port_busy = hold_valid_q || eng_cmd_valid || fin_valid || filt_rec_fin_open;
 
-  assign rec_eng_cmd_ready = filt_rec_cmd_ready && !own_valid_q && !fin_valid_q && !hold_orphan_q;
+  assign rec_eng_cmd_ready = filt_rec_cmd_ready && !own_valid_q && !fin_valid && !hold_orphan_q;
 
   // A zero limit counts as one cycle.
   assign limit = (regs_rec_step_limit == '0) ? LIMIT_W'(1) : regs_rec_step_limit;
@@ -210,49 +202,15 @@ module mrw_recovery
   end
 
   // FIFO_WR FINISH
-  // After a stop the engines never send beat 1 of a FIFO_WR whose beat 0
-  // was taken, unless it is already on offer. The port would be left in
-  // the middle of a burst, so beat 1 is sent from here, with zero data.
-  assign fin_req = '{ch: fifo_ch_q, op: CMD_FIFO_WR, mr_addr: '0, mr_opcode: '0, last: 1'b1};
-
-  always_comb begin
-    fifo_open_d  = fifo_open_q;
-    fifo_ch_d    = fifo_ch_q;
-    fin_valid_d  = fin_valid_q;
-    stop_armed_d = stop_armed_q;
-
-    if (port_take && port_op == CMD_FIFO_WR) begin
-      fifo_open_d = !port_last;
-      fifo_ch_d   = port_ch;
-    end
-
-    if (fin_valid_q && port_take && !hold_valid_q) begin
-      fin_valid_d = 1'b0;
-    end else if (stop_armed_q && fifo_open_q && !fin_valid_q && !hold_valid_q && !eng_cmd_valid) begin
-      fin_valid_d = 1'b1;
-    end
-
-    // Armed from the stop until nothing the engines left can open a burst
-    if (filt_rec_stop) begin
-      stop_armed_d = 1'b1;
-    end else if (!fifo_open_d && !hold_valid_q && !eng_cmd_valid && !fin_valid_q) begin
-      stop_armed_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fifo_open_q  <= 1'b0;
-      fifo_ch_q    <= '0;
-      fin_valid_q  <= 1'b0;
-      stop_armed_q <= 1'b0;
-    end else begin
-      fifo_open_q  <= fifo_open_d;
-      fifo_ch_q    <= fifo_ch_d;
-      fin_valid_q  <= fin_valid_d;
-      stop_armed_q <= stop_armed_d;
-    end
-  end
+  // The response filter keeps track of the open burst, under the lockstep.
+  assign fin_valid = filt_rec_fin_valid;
+  assign fin_req = '{
+          ch: filt_rec_fin_ch,
+          op: CMD_FIFO_WR,
+          mr_addr: '0,
+          mr_opcode: '0,
+          last: 1'b1
+      };
 
   // NEXT RECOVERY MRW
   function automatic cmd_req_t item_req(input logic [CH_W-1:0] ch, input logic [ITEM_W-1:0] item,
@@ -292,7 +250,7 @@ module mrw_recovery
     entry_en        = '0;
 
     // a stuck MRW left by a timeout stays on offer until it is taken
-    if (own_valid_q && port_take && !hold_valid_q && !fin_valid_q) begin
+    if (own_valid_q && port_take && !hold_valid_q && !fin_valid) begin
       own_valid_d = 1'b0;
     end
 
@@ -351,7 +309,7 @@ module mrw_recovery
           timeout_d    = 1'b1;
           timeout_ch_d = own_ch_q;
           state_d      = REC_IDLE;
-        end else if (port_take && own_valid_q && !hold_valid_q && !fin_valid_q) begin
+        end else if (port_take && own_valid_q && !hold_valid_q && !fin_valid) begin
           if (own_item_q == ITEM_LAST && own_ch_q == CH_LAST) begin
             done_d  = 1'b1;
             state_d = REC_IDLE;
@@ -423,5 +381,6 @@ module mrw_recovery
   assign rec_dfi_timeout_ch    = timeout_ch_q;
   assign rec_regs_mrt_rd_valid = rd_valid_q;
   assign rec_regs_mrt_rd_idx   = rd_idx_q;
+  assign rec_filt_hold_valid   = hold_valid_q;
 
 endmodule

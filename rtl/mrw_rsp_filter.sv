@@ -1,30 +1,38 @@
-// Owed-response counters, stale-response drain and command hold on the shared response path.
+// Owed-response counters, stale-response drain, command hold and FIFO_WR finish of one lockstep side.
 module mrw_rsp_filter
   import mrw_pkg::*;
 #(
     parameter  int unsigned NUM_CH       = 2,
     parameter  int unsigned LANES_PER_CH = 2,
     localparam int unsigned BEAT_W       = 64 * LANES_PER_CH,
-    localparam int unsigned LIMIT_W      = 24
+    localparam int unsigned LIMIT_W      = 24,
+    localparam int unsigned SIG_W        = 64
 ) (
     input logic clk,
     input logic rst_n,
 
     // STOP EVENTS
-    input  logic                      safe_eng_abort,
-    input  logic                      eng_filt_job_done,
-    input  job_status_e               eng_filt_job_status,
-    input  logic        [LIMIT_W-1:0] regs_filt_step_limit,
-    output logic                      filt_rec_stop,
+    input logic                      safe_eng_abort,
+    input logic                      eng_filt_job_done,
+    input job_status_e               eng_filt_job_status,
+    input logic        [LIMIT_W-1:0] regs_filt_step_limit,
 
     // COMMAND PORT
     input  logic               mux_filt_cmd_valid,
     input  logic    [CH_W-1:0] mux_filt_cmd_ch,
     input  cmd_op_e            mux_filt_cmd_op,
+    input  logic               mux_filt_cmd_last,
     input  logic               cmd_req_ready,
     output logic               filt_cmd_valid,
     output logic               filt_rec_cmd_ready,
     output logic               filt_rec_block,
+
+    // FIFO_WR FINISH
+    input  logic            eng_filt_cmd_valid,   // the side's engine offers a command
+    input  logic            rec_filt_hold_valid,  // the recovery unit holds an engine offer
+    output logic            filt_rec_fin_valid,
+    output logic [CH_W-1:0] filt_rec_fin_ch,
+    output logic            filt_rec_fin_open,    // an open burst may still need its beat 1
 
     // RESPONSE PORT
     input  logic              cmd_rsp_valid,
@@ -39,7 +47,10 @@ module mrw_rsp_filter
     // REGISTER FILE
     output logic            filt_regs_rsp_err,
     output logic            filt_regs_drain_timeout,
-    output logic [CH_W-1:0] filt_regs_drain_ch
+    output logic [CH_W-1:0] filt_regs_drain_ch,
+
+    // COMPARATOR
+    output logic [SIG_W-1:0] filt_ls_signature
 );
 
   localparam int unsigned OWED_W = 4;  // P is at most 7, so at most 8 owed per channel
@@ -63,9 +74,9 @@ module mrw_rsp_filter
   // ---------------------------------------------------------------------
   // STOP DETECTION
   // ---------------------------------------------------------------------
-  // A stop pulse comes from a step limit (engine A's job end) or the first
-  // cycle of an abort. While the abort lasts every owed response is stale,
-  // which also covers a command the engines left on offer.
+  // A stop pulse comes from a step limit (the job end of this side's
+  // engine) or the first cycle of an abort. While the abort lasts every owed
+  // response is stale, which also covers a command the engines left on offer.
   logic abort_q;
   logic stop_pulse;
   logic stop_level;
@@ -327,9 +338,111 @@ module mrw_rsp_filter
   end
 
   // ---------------------------------------------------------------------
+  // FIFO_WR FINISH
+  // ---------------------------------------------------------------------
+  // After a stop the engines never send beat 1 of a FIFO_WR whose beat 0
+  // was taken, unless it is already on offer. The port would be left in
+  // the middle of a burst, so the recovery unit offers beat 1 with zero
+  // data when this side asks for it.
+  logic            fifo_open_q;  // beat 0 taken, beat 1 not yet
+  logic            fifo_open_d;
+  logic [CH_W-1:0] fifo_ch_q;
+  logic [CH_W-1:0] fifo_ch_d;
+  logic            stop_armed_q;  // a stopped engine may leave a FIFO_WR open
+  logic            stop_armed_d;
+  logic            fin_valid_q;  // beat 1 of our own on offer
+  logic            fin_valid_d;
+
+  always_comb begin
+    fifo_open_d  = fifo_open_q;
+    fifo_ch_d    = fifo_ch_q;
+    fin_valid_d  = fin_valid_q;
+    stop_armed_d = stop_armed_q;
+
+    if (take && mux_filt_cmd_op == CMD_FIFO_WR) begin
+      fifo_open_d = !mux_filt_cmd_last;
+      fifo_ch_d   = mux_filt_cmd_ch;
+    end
+
+    if (fin_valid_q && take && !rec_filt_hold_valid) begin
+      fin_valid_d = 1'b0;
+    end else if (stop_armed_q && fifo_open_q && !fin_valid_q && !rec_filt_hold_valid &&
+                 !eng_filt_cmd_valid) begin
+      fin_valid_d = 1'b1;
+    end
+
+    // armed from the stop until nothing the engines left can open a burst
+    if (stop_pulse) begin
+      stop_armed_d = 1'b1;
+    end else if (!fifo_open_d && !rec_filt_hold_valid && !eng_filt_cmd_valid && !fin_valid_q) begin
+      stop_armed_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_open_q  <= 1'b0;
+      fifo_ch_q    <= '0;
+      fin_valid_q  <= 1'b0;
+      stop_armed_q <= 1'b0;
+    end else begin
+      fifo_open_q  <= fifo_open_d;
+      fifo_ch_q    <= fifo_ch_d;
+      fin_valid_q  <= fin_valid_d;
+      stop_armed_q <= stop_armed_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // STATE SIGNATURE
+  // ---------------------------------------------------------------------
+  // XOR fold of every flop, so a single upset always changes the signature.
+  localparam int unsigned KIND_W = $bits(rsp_kind_e);
+  localparam int unsigned STATE_W = 3 + NUM_CH * (2 * OWED_W + 1 + KIND_W) + LIMIT_W +
+      (4 + 2 * CH_W + BEAT_W) + (3 + CH_W);
+  localparam int unsigned SIG_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
+
+  logic [        STATE_W-1:0] state_bits;
+  logic [SIG_WORDS*SIG_W-1:0] state_padded;
+  logic [          SIG_W-1:0] signature;
+
+  assign state_bits = {
+    abort_q,
+    offer_on_port_q,
+    after_stop_q,
+    live_q,
+    stale_q,
+    in_rsp_q,
+    kind_q,
+    drain_left_q,
+    rsp_valid_q,
+    rsp_ch_q,
+    rsp_last_q,
+    rsp_data_q,
+    rsp_err_q,
+    drain_timeout_q,
+    drain_ch_q,
+    fifo_open_q,
+    fifo_ch_q,
+    stop_armed_q,
+    fin_valid_q
+  };
+
+  assign state_padded = (SIG_WORDS * SIG_W)'(state_bits);
+
+  always_comb begin
+    signature = '0;
+    for (int word = 0; word < SIG_WORDS; word++) begin
+      signature ^= state_padded[word*SIG_W+:SIG_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------
-  assign filt_rec_stop           = stop_pulse;
+  assign filt_rec_fin_valid      = fin_valid_q;
+  assign filt_rec_fin_ch         = fifo_ch_q;
+  assign filt_rec_fin_open       = stop_armed_q && fifo_open_q;
   assign filt_eng_rsp_valid      = rsp_valid_q;
   assign filt_eng_rsp_ch         = rsp_ch_q;
   assign filt_eng_rsp_last       = rsp_last_q;
@@ -337,5 +450,6 @@ module mrw_rsp_filter
   assign filt_regs_rsp_err       = rsp_err_q;
   assign filt_regs_drain_timeout = drain_timeout_q;
   assign filt_regs_drain_ch      = drain_ch_q;
+  assign filt_ls_signature       = signature;
 
 endmodule

@@ -207,14 +207,13 @@ module mrw_top
   logic        [   BEAT_W-1:0]             mux_cmd_data;
 
   // RESPONSE FILTER
-  logic                                    filt_rec_stop;
   logic                                    filt_cmd_valid;
   logic                                    filt_rec_cmd_ready;
   logic                                    filt_rec_block;
-  logic                                    filt_eng_rsp_valid;
-  logic        [     CH_W-1:0]             filt_eng_rsp_ch;
-  logic                                    filt_eng_rsp_last;
-  logic        [   BEAT_W-1:0]             filt_eng_rsp_data;
+  logic                                    filt_rec_fin_valid;
+  logic        [     CH_W-1:0]             filt_rec_fin_ch;
+  logic                                    filt_rec_fin_open;
+  logic                                    rec_filt_hold_valid;
   logic                                    filt_regs_rsp_err;
   logic                                    filt_regs_drain_timeout;
   logic        [     CH_W-1:0]             filt_regs_drain_ch;
@@ -465,7 +464,7 @@ module mrw_top
   assign safe_eng_abort  = safe_fault;
   assign safe_regs_fault = safe_fault;
 
-  // TRAINING ENGINES
+  // TRAINING ENGINES AND RESPONSE FILTERS
   assign eng_gate_early  = phy_gate_early;
   assign eng_gate_late   = phy_gate_late;
 
@@ -474,40 +473,55 @@ module mrw_top
       .LANES_PER_CH(LANES_PER_CH),
       .TAPS_PER_UI (TAPS_PER_UI)
   ) u_lockstep (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .safe_eng_abort       (safe_eng_abort),
-      .dfi_eng_job_start    (dfi_eng_job_start),
-      .dfi_eng_job          (dfi_eng_job),
-      .dfi_eng_hs_busy      (dfi_eng_hs_busy),
-      .dfi_eng_win_grant    (dfi_eng_win_grant),
-      .regs_eng_cfg         (regs_eng_cfg),
-      .regs_eng_mrt_rd_data (regs_eng_mrt_rd_data),
-      .drv_eng_trim_rd_data (drv_eng_trim_rd_data),
-      .cmd_req_ready        (rec_eng_cmd_ready),
-      .cmd_rsp_valid        (filt_eng_rsp_valid),
-      .cmd_rsp_ch           (filt_eng_rsp_ch),
-      .cmd_rsp_last         (filt_eng_rsp_last),
-      .cmd_rsp_data         (filt_eng_rsp_data),
-      .phy_gate_early       (eng_gate_early),
-      .phy_gate_late        (eng_gate_late),
-      .eng_cmd_valid        (eng_cmd_valid),
-      .eng_cmd_req          (eng_cmd_req),
-      .eng_cmd_data         (eng_cmd_data),
-      .eng_drv_trim_wr      (eng_drv_trim_wr),
-      .eng_drv_trim_rd      (eng_drv_trim_rd),
-      .eng_drv_delta        (eng_drv_delta),
-      .eng_regs_mrt_rd_valid(eng_regs_mrt_rd_valid),
-      .eng_regs_mrt_rd_idx  (eng_regs_mrt_rd_idx),
-      .eng_dfi_phyupd_req   (eng_dfi_phyupd_req),
-      .eng_dfi_step_pending (eng_dfi_step_pending),
-      .eng_dfi_job_done     (eng_dfi_job_done),
-      .eng_dfi_job_status   (eng_dfi_job_status),
-      .eng_dfi_timeout_ch   (eng_dfi_timeout_ch),
-      .eng_dfi_step_err     (eng_dfi_step_err),
-      .eng_regs_osc_reject  (eng_regs_osc_reject),
-      .eng_ls_signature     (eng_ls_signature),
-      .ls_safe_mismatch     (ls_safe_mismatch)
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .safe_eng_abort         (safe_eng_abort),
+      .dfi_eng_job_start      (dfi_eng_job_start),
+      .dfi_eng_job            (dfi_eng_job),
+      .dfi_eng_hs_busy        (dfi_eng_hs_busy),
+      .dfi_eng_win_grant      (dfi_eng_win_grant),
+      .regs_eng_cfg           (regs_eng_cfg),
+      .regs_eng_mrt_rd_data   (regs_eng_mrt_rd_data),
+      .drv_eng_trim_rd_data   (drv_eng_trim_rd_data),
+      .rec_eng_cmd_ready      (rec_eng_cmd_ready),
+      .phy_gate_early         (eng_gate_early),
+      .phy_gate_late          (eng_gate_late),
+      .mux_filt_cmd_valid     (mux_cmd_valid),
+      .mux_filt_cmd_ch        (mux_cmd_req.ch),
+      .mux_filt_cmd_op        (mux_cmd_req.op),
+      .mux_filt_cmd_last      (mux_cmd_req.last),
+      .rec_filt_hold_valid    (rec_filt_hold_valid),
+      .cmd_req_ready          (cmd_req_ready),
+      .filt_cmd_valid         (filt_cmd_valid),
+      .filt_rec_cmd_ready     (filt_rec_cmd_ready),
+      .filt_rec_block         (filt_rec_block),
+      .filt_rec_fin_valid     (filt_rec_fin_valid),
+      .filt_rec_fin_ch        (filt_rec_fin_ch),
+      .filt_rec_fin_open      (filt_rec_fin_open),
+      .cmd_rsp_valid          (cmd_rsp_valid),
+      .cmd_rsp_ch             (cmd_rsp_ch),
+      .cmd_rsp_last           (cmd_rsp_last),
+      .cmd_rsp_data           (cmd_rsp_data),
+      .eng_cmd_valid          (eng_cmd_valid),
+      .eng_cmd_req            (eng_cmd_req),
+      .eng_cmd_data           (eng_cmd_data),
+      .eng_drv_trim_wr        (eng_drv_trim_wr),
+      .eng_drv_trim_rd        (eng_drv_trim_rd),
+      .eng_drv_delta          (eng_drv_delta),
+      .eng_regs_mrt_rd_valid  (eng_regs_mrt_rd_valid),
+      .eng_regs_mrt_rd_idx    (eng_regs_mrt_rd_idx),
+      .eng_dfi_phyupd_req     (eng_dfi_phyupd_req),
+      .eng_dfi_step_pending   (eng_dfi_step_pending),
+      .eng_dfi_job_done       (eng_dfi_job_done),
+      .eng_dfi_job_status     (eng_dfi_job_status),
+      .eng_dfi_timeout_ch     (eng_dfi_timeout_ch),
+      .eng_dfi_step_err       (eng_dfi_step_err),
+      .eng_regs_osc_reject    (eng_regs_osc_reject),
+      .eng_ls_signature       (eng_ls_signature),
+      .filt_regs_rsp_err      (filt_regs_rsp_err),
+      .filt_regs_drain_timeout(filt_regs_drain_timeout),
+      .filt_regs_drain_ch     (filt_regs_drain_ch),
+      .ls_safe_mismatch       (ls_safe_mismatch)
   );
 
   // RECOVERY COMMANDS
@@ -533,9 +547,12 @@ module mrw_top
       .eng_cmd_req          (eng_cmd_req),
       .eng_cmd_data         (eng_cmd_data),
       .rec_eng_cmd_ready    (rec_eng_cmd_ready),
-      .filt_rec_stop        (filt_rec_stop),
       .filt_rec_block       (filt_rec_block),
       .filt_rec_cmd_ready   (filt_rec_cmd_ready),
+      .filt_rec_fin_valid   (filt_rec_fin_valid),
+      .filt_rec_fin_ch      (filt_rec_fin_ch),
+      .filt_rec_fin_open    (filt_rec_fin_open),
+      .rec_filt_hold_valid  (rec_filt_hold_valid),
       .rec_cmd_sel          (rec_cmd_sel),
       .rec_cmd_valid        (rec_cmd_valid),
       .rec_cmd_req          (rec_cmd_req),
@@ -550,48 +567,16 @@ module mrw_top
   assign mux_cmd_req           = rec_cmd_sel ? rec_cmd_req : eng_cmd_req;
   assign mux_cmd_data          = rec_cmd_sel ? rec_cmd_data : eng_cmd_data;
 
-  // OWED RESPONSES
-  mrw_rsp_filter #(
-      .NUM_CH      (NUM_CH),
-      .LANES_PER_CH(LANES_PER_CH)
-  ) u_rsp_filter (
-      .clk                    (clk),
-      .rst_n                  (rst_n_sync),
-      .safe_eng_abort         (safe_eng_abort),
-      .eng_filt_job_done      (eng_dfi_job_done),
-      .eng_filt_job_status    (eng_dfi_job_status),
-      .regs_filt_step_limit   (regs_eng_cfg.step_limit),
-      .filt_rec_stop          (filt_rec_stop),
-      .mux_filt_cmd_valid     (mux_cmd_valid),
-      .mux_filt_cmd_ch        (mux_cmd_req.ch),
-      .mux_filt_cmd_op        (mux_cmd_req.op),
-      .cmd_req_ready          (cmd_req_ready),
-      .filt_cmd_valid         (filt_cmd_valid),
-      .filt_rec_cmd_ready     (filt_rec_cmd_ready),
-      .filt_rec_block         (filt_rec_block),
-      .cmd_rsp_valid          (cmd_rsp_valid),
-      .cmd_rsp_ch             (cmd_rsp_ch),
-      .cmd_rsp_last           (cmd_rsp_last),
-      .cmd_rsp_data           (cmd_rsp_data),
-      .filt_eng_rsp_valid     (filt_eng_rsp_valid),
-      .filt_eng_rsp_ch        (filt_eng_rsp_ch),
-      .filt_eng_rsp_last      (filt_eng_rsp_last),
-      .filt_eng_rsp_data      (filt_eng_rsp_data),
-      .filt_regs_rsp_err      (filt_regs_rsp_err),
-      .filt_regs_drain_timeout(filt_regs_drain_timeout),
-      .filt_regs_drain_ch     (filt_regs_drain_ch)
-  );
-
   // PORTS
-  assign cmd_req_valid     = filt_cmd_valid;
-  assign cmd_req_ch        = mux_cmd_req.ch;
-  assign cmd_req_op        = mux_cmd_req.op;
-  assign cmd_req_mr_addr   = mux_cmd_req.mr_addr;
-  assign cmd_req_mr_opcode = mux_cmd_req.mr_opcode;
-  assign cmd_req_last      = mux_cmd_req.last;
-  assign cmd_req_data      = mux_cmd_data;
+  assign cmd_req_valid         = filt_cmd_valid;
+  assign cmd_req_ch            = mux_cmd_req.ch;
+  assign cmd_req_op            = mux_cmd_req.op;
+  assign cmd_req_mr_addr       = mux_cmd_req.mr_addr;
+  assign cmd_req_mr_opcode     = mux_cmd_req.mr_opcode;
+  assign cmd_req_last          = mux_cmd_req.last;
+  assign cmd_req_data          = mux_cmd_data;
 
-  assign fault             = safe_fault;
-  assign irq               = regs_irq;
+  assign fault                 = safe_fault;
+  assign irq                   = regs_irq;
 
 endmodule

@@ -276,7 +276,7 @@ bind mrw_top mrw_cmd_chk #(
     .cmd_rsp_last      (cmd_rsp_last),
     .safe_fault        (safe_fault),
     .mux_cmd_valid     (mux_cmd_valid),
-    .filt_eng_rsp_valid(filt_eng_rsp_valid),
+    .filt_eng_rsp_valid(u_lockstep.u_filter_a.filt_eng_rsp_valid),
     .filt_regs_rsp_err (filt_regs_rsp_err),
     .eng_dfi_job_done  (eng_dfi_job_done),
     .eng_dfi_job_status(eng_dfi_job_status),

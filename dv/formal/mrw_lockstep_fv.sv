@@ -19,6 +19,12 @@ module mrw_lockstep_fv
     input fsp_cfg_t                regs_eng_cfg,
     input mrt_entry_t              regs_eng_mrt_rd_data,
     input trim_data_t              drv_eng_trim_rd_data,
+    input logic                    rec_eng_cmd_ready,
+    input logic                    mux_filt_cmd_valid,
+    input logic       [  CH_W-1:0] mux_filt_cmd_ch,
+    input cmd_op_e                 mux_filt_cmd_op,
+    input logic                    mux_filt_cmd_last,
+    input logic                    rec_filt_hold_valid,
     input logic                    cmd_req_ready,
     input logic                    cmd_rsp_valid,
     input logic       [  CH_W-1:0] cmd_rsp_ch,
@@ -55,6 +61,15 @@ module mrw_lockstep_fv
   logic        [       1:0] eng_dfi_timeout_ch;
   logic        [       7:0] eng_dfi_step_err;
   logic        [      63:0] eng_ls_signature;
+  logic                     filt_cmd_valid;
+  logic                     filt_rec_cmd_ready;
+  logic                     filt_rec_block;
+  logic                     filt_rec_fin_valid;
+  logic        [  CH_W-1:0] filt_rec_fin_ch;
+  logic                     filt_rec_fin_open;
+  logic                     filt_regs_rsp_err;
+  logic                     filt_regs_drain_timeout;
+  logic        [  CH_W-1:0] filt_regs_drain_ch;
   logic                     ls_safe_mismatch;
 
   mrw_lockstep #(
@@ -62,39 +77,54 @@ module mrw_lockstep_fv
       .LANES_PER_CH(LANES_PER_CH),
       .TAPS_PER_UI (TAPS_PER_UI)
   ) u_lockstep (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .safe_eng_abort       (safe_eng_abort),
-      .dfi_eng_job_start    (dfi_eng_job_start),
-      .dfi_eng_job          (dfi_eng_job),
-      .dfi_eng_hs_busy      (dfi_eng_hs_busy),
-      .dfi_eng_win_grant    (dfi_eng_win_grant),
-      .regs_eng_cfg         (regs_eng_cfg),
-      .regs_eng_mrt_rd_data (regs_eng_mrt_rd_data),
-      .drv_eng_trim_rd_data (drv_eng_trim_rd_data),
-      .cmd_req_ready        (cmd_req_ready),
-      .cmd_rsp_valid        (cmd_rsp_valid),
-      .cmd_rsp_ch           (cmd_rsp_ch),
-      .cmd_rsp_last         (cmd_rsp_last),
-      .cmd_rsp_data         (cmd_rsp_data),
-      .phy_gate_early       (phy_gate_early),
-      .phy_gate_late        (phy_gate_late),
-      .eng_cmd_valid        (eng_cmd_valid),
-      .eng_cmd_req          (eng_cmd_req),
-      .eng_cmd_data         (eng_cmd_data),
-      .eng_drv_trim_wr      (eng_drv_trim_wr),
-      .eng_drv_trim_rd      (eng_drv_trim_rd),
-      .eng_drv_delta        (eng_drv_delta),
-      .eng_regs_mrt_rd_valid(eng_regs_mrt_rd_valid),
-      .eng_regs_mrt_rd_idx  (eng_regs_mrt_rd_idx),
-      .eng_dfi_phyupd_req   (eng_dfi_phyupd_req),
-      .eng_dfi_step_pending (eng_dfi_step_pending),
-      .eng_dfi_job_done     (eng_dfi_job_done),
-      .eng_dfi_job_status   (eng_dfi_job_status),
-      .eng_dfi_timeout_ch   (eng_dfi_timeout_ch),
-      .eng_dfi_step_err     (eng_dfi_step_err),
-      .eng_ls_signature     (eng_ls_signature),
-      .ls_safe_mismatch     (ls_safe_mismatch)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .safe_eng_abort         (safe_eng_abort),
+      .dfi_eng_job_start      (dfi_eng_job_start),
+      .dfi_eng_job            (dfi_eng_job),
+      .dfi_eng_hs_busy        (dfi_eng_hs_busy),
+      .dfi_eng_win_grant      (dfi_eng_win_grant),
+      .regs_eng_cfg           (regs_eng_cfg),
+      .regs_eng_mrt_rd_data   (regs_eng_mrt_rd_data),
+      .drv_eng_trim_rd_data   (drv_eng_trim_rd_data),
+      .rec_eng_cmd_ready      (rec_eng_cmd_ready),
+      .phy_gate_early         (phy_gate_early),
+      .phy_gate_late          (phy_gate_late),
+      .mux_filt_cmd_valid     (mux_filt_cmd_valid),
+      .mux_filt_cmd_ch        (mux_filt_cmd_ch),
+      .mux_filt_cmd_op        (mux_filt_cmd_op),
+      .mux_filt_cmd_last      (mux_filt_cmd_last),
+      .rec_filt_hold_valid    (rec_filt_hold_valid),
+      .cmd_req_ready          (cmd_req_ready),
+      .filt_cmd_valid         (filt_cmd_valid),
+      .filt_rec_cmd_ready     (filt_rec_cmd_ready),
+      .filt_rec_block         (filt_rec_block),
+      .filt_rec_fin_valid     (filt_rec_fin_valid),
+      .filt_rec_fin_ch        (filt_rec_fin_ch),
+      .filt_rec_fin_open      (filt_rec_fin_open),
+      .cmd_rsp_valid          (cmd_rsp_valid),
+      .cmd_rsp_ch             (cmd_rsp_ch),
+      .cmd_rsp_last           (cmd_rsp_last),
+      .cmd_rsp_data           (cmd_rsp_data),
+      .eng_cmd_valid          (eng_cmd_valid),
+      .eng_cmd_req            (eng_cmd_req),
+      .eng_cmd_data           (eng_cmd_data),
+      .eng_drv_trim_wr        (eng_drv_trim_wr),
+      .eng_drv_trim_rd        (eng_drv_trim_rd),
+      .eng_drv_delta          (eng_drv_delta),
+      .eng_regs_mrt_rd_valid  (eng_regs_mrt_rd_valid),
+      .eng_regs_mrt_rd_idx    (eng_regs_mrt_rd_idx),
+      .eng_dfi_phyupd_req     (eng_dfi_phyupd_req),
+      .eng_dfi_step_pending   (eng_dfi_step_pending),
+      .eng_dfi_job_done       (eng_dfi_job_done),
+      .eng_dfi_job_status     (eng_dfi_job_status),
+      .eng_dfi_timeout_ch     (eng_dfi_timeout_ch),
+      .eng_dfi_step_err       (eng_dfi_step_err),
+      .eng_ls_signature       (eng_ls_signature),
+      .filt_regs_rsp_err      (filt_regs_rsp_err),
+      .filt_regs_drain_timeout(filt_regs_drain_timeout),
+      .filt_regs_drain_ch     (filt_regs_drain_ch),
+      .ls_safe_mismatch       (ls_safe_mismatch)
   );
 
   // COMPARATOR QUIET
@@ -102,9 +132,17 @@ module mrw_lockstep_fv
     if (started_q) assert (!ls_safe_mismatch);
   end
 
-  // REACHABILITY OF ENGINE ACTIVITY
+  // REACHABILITY OF ENGINE AND FILTER ACTIVITY
   always_comb begin
     if (started_q) cover (eng_cmd_valid);
+  end
+
+  always_comb begin
+    if (started_q) cover (filt_regs_rsp_err);
+  end
+
+  always_comb begin
+    if (started_q) cover (filt_rec_block);
   end
 
 endmodule
