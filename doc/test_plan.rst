@@ -563,7 +563,9 @@ an earlier revision of the RTL) kept every word of the 533 and 1600 MT/s set
 points within 2 taps. Seed 13 left one write leveling word at 4266 MT/s a
 clock period late, the write leveling case of the known issues. Seeds 21 and
 22 at TAPS_PER_UI 256 missed by 3 to 4 taps at 4266 MT/s, and seed 22 by 3
-taps on one write DQ word at 1600 MT/s.
+taps on one write DQ word at 1600 MT/s. Seeds 31 to 36 at the default build
+(``PASSES`` of 1 and 7 on two of them) kept every word of all three set points
+within 2 taps on the current RTL.
 
 Tests for surviving mutants
 ---------------------------
