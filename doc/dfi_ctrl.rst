@@ -3,11 +3,12 @@ DFI control unit
 
 The DFI control unit (``mrw_dfi_ctrl``) owns the active set point, runs the
 init and frequency-change handshake, picks the job for each handshake and
-opens the per-channel update windows. Every output is a flop or a decode of
-the handshake state register, except the window grant and
-``dfi_ctrlupd_ack``, which are the AND of a registered request or
-acknowledge with the controller's input in the same cycle. Cycle numbers below count rising clock edges, and "cycle t" is the
-cycle in which an input is sampled high.
+opens the per-channel update windows. Every DFI output comes straight from
+a flop (``dfi_phyupd_type`` is tied to 0). The other outputs are flops or
+decodes of the handshake state register, except the window grant, which is
+the AND of a registered request or acknowledge with the controller's input
+in the same cycle. Cycle numbers below count rising clock edges, and
+"cycle t" is the cycle in which an input is sampled high.
 
 Ports
 -----
@@ -294,9 +295,10 @@ falls in the cycle after ``dfi_ctrlupd_req``, ``eng_dfi_step_pending`` or
 ``allowed`` is seen low, or after it has been high for
 ``max(TCTRLUPD_MAX, 1)`` cycles. Every fall marks the request as taken, and
 the mark clears when ``dfi_ctrlupd_req`` is seen low. The port is the
-acknowledge flop ANDed with ``dfi_ctrlupd_req``, so a controller that drops
-its request early closes the window and sees the acknowledge low in the
-same cycle. The flop itself falls one cycle later.
+acknowledge flop itself, so a controller that drops its request early sees
+the acknowledge for one more cycle. The window closes at once, because the
+grant needs the request as well, so no lane operation happens in that
+cycle.
 
 Checks
 ------
@@ -305,7 +307,10 @@ The bound DFI checker asserts, besides the handshake and window rules and
 the drift-tracking rules listed in *Drift tracker* (section Checks), that
 ``dfi_drv_load_bulk`` is pulsed only while ``drv_dfi_mirror_idle`` is high and
 that the active set point changes only at the edge after a cycle with
-``drv_dfi_mirror_idle`` high. The command checker asserts the valid/ready
+``drv_dfi_mirror_idle`` high. For the controller update it asserts that
+``dfi_ctrlupd_ack`` is high only in a cycle after one with
+``dfi_ctrlupd_req`` high, and that it rises at most once while the request
+stays high. The command checker asserts the valid/ready
 rule of the port, which now also holds across an abort, and that every
 command other than FIFO_WR carries ``cmd_req_last``.
 

@@ -623,9 +623,12 @@ nothing.
 
 ``dfi_ctrlupd_ack`` is raised only while that channel has a step pending,
 and is dropped after the step has been applied or after
-``max(TCTRLUPD_MAX, 1)`` cycles, whichever is first. It is never high in a
-cycle in which ``dfi_ctrlupd_req`` is low. One request is acknowledged at
-most once. A controller that drops
+``max(TCTRLUPD_MAX, 1)`` cycles, whichever is first. The acknowledge comes
+straight from a flop, so it falls in the cycle after ``dfi_ctrlupd_req`` is
+seen low and can be high in the first cycle in which the request is low.
+The window is open only while request and acknowledge are both high, so no
+lane operation happens in that cycle. One request is acknowledged at most
+once. A controller that drops
 ``dfi_phyupd_ack`` or ``dfi_ctrlupd_req`` while the window is open ends the
 window at once. No lane operation happens in a cycle in which the window is
 closed, so the operations already applied stay and the rest stays pending.

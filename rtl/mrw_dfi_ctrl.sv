@@ -608,8 +608,9 @@ module mrw_dfi_ctrl
   assign dfi_init_complete = complete_q;
   assign dfi_phyupd_req = phyupd_req_q;
   assign dfi_phyupd_type = '0;
-  // A controller that drops its request under the acknowledge sees both low at once.
-  assign dfi_ctrlupd_ack = ctrlupd_ack_q & dfi_ctrlupd_req;
+  // The acknowledge stays high in the cycle its request is first seen low, and
+  // the window closes at once because it needs both.
+  assign dfi_ctrlupd_ack = ctrlupd_ack_q;
 
   assign dfi_eng_job_start = job_start_q;
   assign dfi_rec_start = rec_start_q;

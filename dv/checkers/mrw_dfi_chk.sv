@@ -217,10 +217,27 @@ module mrw_dfi_chk
     ))
     else $error("ctrlupd_ack of channel %0d raised without a request and a pending step", ch);
 
-    a_ctrlupd_ack_with_req :
+    // The acknowledge is a flop, so it may outlast its request by one cycle.
+    a_ctrlupd_ack_after_req :
     assert property (@(posedge clk) disable iff (!rst_n_sync)
-        dfi_ctrlupd_ack[ch] |-> dfi_ctrlupd_req[ch])
-    else $error("ctrlupd_ack of channel %0d high without ctrlupd_req", ch);
+        dfi_ctrlupd_ack[ch] |-> $past(dfi_ctrlupd_req[ch]))
+    else $error("ctrlupd_ack of channel %0d high without ctrlupd_req in the cycle before", ch);
+
+    // The high span of ctrlupd_req has had its acknowledge
+    logic ctrlupd_served_q;
+
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        ctrlupd_served_q <= 1'b0;
+      end else begin
+        ctrlupd_served_q <= dfi_ctrlupd_req[ch] && (ctrlupd_served_q || dfi_ctrlupd_ack[ch]);
+      end
+    end
+
+    a_ctrlupd_ack_once :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        $rose(dfi_ctrlupd_ack[ch]) |-> !ctrlupd_served_q)
+    else $error("ctrlupd_ack of channel %0d raised twice for one request", ch);
 
     a_ctrlupd_max :
     assert property (@(posedge clk) disable iff (!rst_n_sync)
