@@ -89,7 +89,7 @@ Register            Width   Source
 =================== ======= ========================================================
 ``unit_en_q``       N       ``seq_eye_unit_en``
 ``pass_units_q``    N       ``seq_eye_unit_en``, then the units still missing
-``coarse_step_q``   9       S, halved at each rescan pass
+``coarse_step_q``   10      S, halved at each rescan pass
 ``min_run_q``       8       F
 ``points_q``        8       N (coarse points), grown at each rescan pass
 ``passes_q``        3       P
@@ -303,7 +303,7 @@ Re-centre start
 ---------------
 
 The closing pass of a training job re-centres the gate of every lane with
-the two fine scans only, around the trained gate word and with S = T
+the two fine scans only, around the trained gate word and with S = 2T
 (*Morwong-PHY interface specification*, Steps, Closing pass). A start with
 ``seq_eye_recenter`` high does this. In the start cycle the controller sends
 ``EOP_RECENTER`` instead of ``EOP_RESTART``, which clears the unit datapath

@@ -164,12 +164,14 @@ Started by     R0                 S               N                 Rescan   Uni
 GATE step      ``GATE_START``     ``T``           ``GATE_POINTS``   off      lanes
 other steps    0                  ``COARSE_STEP`` ``SCAN_POINTS``   on       step's units
 grid point     0                  S or S'         N or N'           off      ``vref_seq_unit_en``
-re-centre      gate words         ``T``           unused            off      lanes
+re-centre      gate words         ``2T``          unused            off      lanes
 ============== ================== =============== ================= ======== =========================
 
 A re-centre start raises ``seq_eye_recenter`` and gives each lane's gate
 word, read at the start of the closing pass of the channel, on
-``seq_eye_center``. The eye search then skips the coarse scan.
+``seq_eye_center``. The eye search then skips the coarse scan. S is two UI
+because a gate window can be 2T wide, so ``seq_eye_coarse_step`` is 10 bits
+wide to carry 512 at ``T = 256``.
 
 A grid point uses ``S' = max(1, S >> 1)`` and ``N' = min(2N - 1, 255)`` when
 ``vref_seq_halve`` is high. F is ``MIN_RUN`` and P is ``PASSES`` everywhere.
@@ -352,7 +354,7 @@ against the device model.
 ========================================== ============================ ================
 Training list line                         Setting                      DFI cycles
 ========================================== ============================ ================
-``train_time mrw_tb 1``                    every step, P = 1            203,872
+``train_time mrw_tb 1``                    every step, P = 1            215,113
 ``train_full mrw_tb 3 +PASSES=3``          every step, P = 3, S = 8     278,903
 ``train_full mrw_tb 6`` (4 channels x 4)   every step                   694,536
 ========================================== ============================ ================

@@ -120,7 +120,7 @@ Port                      Dir Type                    Meaning
 ``seq_eye_start``         in  logic                   pulse, starts a search with the values below
 ``seq_eye_unit_en``       in  [NUM_UNITS-1:0]         units searched
 ``seq_eye_range_start``   in  delay_t                 R0
-``seq_eye_coarse_step``   in  [8:0]                   S in taps, 1 to TAPS_PER_UI
+``seq_eye_coarse_step``   in  [9:0]                   S in taps, 1 to 2 * TAPS_PER_UI
 ``seq_eye_min_run``       in  [7:0]                   F in taps
 ``seq_eye_points``        in  [7:0]                   N
 ``seq_eye_passes``        in  [2:0]                   P

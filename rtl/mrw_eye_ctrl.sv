@@ -11,7 +11,7 @@ module mrw_eye_ctrl
     input  logic                     seq_eye_start,
     input  logic     [NUM_UNITS-1:0] seq_eye_unit_en,
     input  delay_t                   seq_eye_range_start,
-    input  logic     [          8:0] seq_eye_coarse_step,
+    input  logic     [          9:0] seq_eye_coarse_step,
     input  logic     [          7:0] seq_eye_min_run,
     input  logic     [          7:0] seq_eye_points,
     input  logic     [          2:0] seq_eye_passes,
@@ -39,7 +39,7 @@ module mrw_eye_ctrl
   // WIDTHS AND TYPES
   // ---------------------------------------------------------------------
   localparam int unsigned FIELD_W = EYE_FIELD_W;
-  localparam int unsigned STEP_W = 9;
+  localparam int unsigned STEP_W = 10;  // reaches 2T = 512, the re-centre's S
   localparam int unsigned RUN_W = 8;
   localparam int unsigned POINT_W = 8;
   localparam int unsigned MIN_LEN_W = 9;  // reaches 256 when no run can qualify

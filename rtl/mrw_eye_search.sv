@@ -11,7 +11,7 @@ module mrw_eye_search
     input  logic                   seq_eye_start,
     input  logic   [NUM_UNITS-1:0] seq_eye_unit_en,
     input  delay_t                 seq_eye_range_start,
-    input  logic   [          8:0] seq_eye_coarse_step,
+    input  logic   [          9:0] seq_eye_coarse_step,
     input  logic   [          7:0] seq_eye_min_run,
     input  logic   [          7:0] seq_eye_points,
     input  logic   [          2:0] seq_eye_passes,

@@ -52,7 +52,7 @@ module mrw_train_engine
   logic                               seq_eye_start;
   logic       [   NUM_UNITS-1:0]      seq_eye_unit_en;
   delay_t                             seq_eye_range_start;
-  logic       [             8:0]      seq_eye_coarse_step;
+  logic       [             9:0]      seq_eye_coarse_step;
   logic       [             7:0]      seq_eye_min_run;
   logic       [             7:0]      seq_eye_points;
   logic       [             2:0]      seq_eye_passes;

@@ -48,7 +48,7 @@ module mrw_train_seq
     output logic                   seq_eye_start,
     output logic   [NUM_UNITS-1:0] seq_eye_unit_en,
     output delay_t                 seq_eye_range_start,
-    output logic   [          8:0] seq_eye_coarse_step,
+    output logic   [          9:0] seq_eye_coarse_step,
     output logic   [          7:0] seq_eye_min_run,
     output logic   [          7:0] seq_eye_points,
     output logic   [          2:0] seq_eye_passes,
@@ -134,7 +134,7 @@ module mrw_train_seq
     EYE_SCAN = 2'd0,  // R0 = 0, S = COARSE_STEP, N = SCAN_POINTS, rescans
     EYE_GATE = 2'd1,  // R0 = GATE_START, S = T, N = GATE_POINTS
     EYE_GRID = 2'd2,  // a 2D grid point, S' and N' when halved, no rescans
-    EYE_RECENTER = 2'd3  // fine scans around the unit defaults, S = T
+    EYE_RECENTER = 2'd3  // fine scans around the unit defaults, S = 2T
   } eye_setting_e;
 
   // Every control register, cleared by reset and by the abort
@@ -867,17 +867,19 @@ module mrw_train_seq
     end
   end
 
+  // The re-centre scans two UI either side, because a gate window can be 2T wide.
   always_comb begin
     seq_eye_range_start = '0;
-    seq_eye_coarse_step = 9'(regs_eng_cfg.coarse_step);
+    seq_eye_coarse_step = 10'(regs_eng_cfg.coarse_step);
     seq_eye_points = regs_eng_cfg.scan_points;
     if (ctrl_q.eye_setting inside {EYE_GATE, EYE_RECENTER}) begin
       seq_eye_range_start = regs_eng_cfg.gate_start;
-      seq_eye_coarse_step = 9'(TAPS_PER_UI);
+      seq_eye_coarse_step = (ctrl_q.eye_setting == EYE_RECENTER) ? 10'(2 * TAPS_PER_UI) :
+                                                                   10'(TAPS_PER_UI);
       seq_eye_points = regs_eng_cfg.gate_points;
     end else if ((ctrl_q.eye_setting == EYE_GRID) && ctrl_q.eye_halve) begin
       seq_eye_coarse_step = (regs_eng_cfg.coarse_step > 8'd1) ?
-                            9'(regs_eng_cfg.coarse_step[7:1]) : 9'd1;
+                            10'(regs_eng_cfg.coarse_step[7:1]) : 10'd1;
       seq_eye_points = (regs_eng_cfg.scan_points > 8'd127) ?
                        8'd255 : {regs_eng_cfg.scan_points[6:0], 1'b0} - 8'd1;
     end

@@ -11,7 +11,7 @@ module mrw_eye_search_chk
     input logic                    seq_eye_clear,
     input logic                    seq_eye_start,
     input logic    [NUM_UNITS-1:0] seq_eye_unit_en,
-    input logic    [          8:0] seq_eye_coarse_step,
+    input logic    [          9:0] seq_eye_coarse_step,
     input logic    [          7:0] seq_eye_points,
     input logic    [          2:0] seq_eye_passes,
     input logic                    seq_eye_rescan,
@@ -68,7 +68,7 @@ module mrw_eye_search_chk
   logic                 no_points_q;
   logic                 rescan_q;
   logic                 recenter_q;
-  logic [          8:0] pass_step_q;
+  logic [          9:0] pass_step_q;
   logic [NUM_UNITS-1:0] found_before_q;  // found in earlier passes
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,13 +183,13 @@ module mrw_eye_search_chk
   a_rescan_allowed :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
       ctrl_unit_op == EOP_PASS |->
-      rescan_q && !recenter_q && pass_step_q >= 9'd2 && (unit_en_q & ~eye_seq_found) != '0);
+      rescan_q && !recenter_q && pass_step_q >= 10'd2 && (unit_en_q & ~eye_seq_found) != '0);
 
   // A search with rescans and some coarse point ends only when every unit is
   // found or S is below 2
   a_rescan_complete :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
-      eye_seq_done && rescan_q && !recenter_q && !no_points_q && pass_step_q >= 9'd2 |->
+      eye_seq_done && rescan_q && !recenter_q && !no_points_q && pass_step_q >= 10'd2 |->
       eye_seq_found == unit_en_q);
 
   // A re-centre search has no coarse probe and finds every enabled unit
@@ -221,7 +221,7 @@ module mrw_eye_search_chk
   // hold c_k1 and c_k2; the pass step is recorded with them.
   delay_t [NUM_UNITS-1:0]      run_lo_q;
   delay_t [NUM_UNITS-1:0]      run_hi_q;
-  logic   [NUM_UNITS-1:0][8:0] run_step_q;
+  logic   [NUM_UNITS-1:0][9:0] run_step_q;
   logic   [NUM_UNITS-1:0]      found_seen_q;
   logic                        started_q;
 
