@@ -1129,11 +1129,11 @@ static void test_job_osc(void)
      * OSC and the closing pass, one lane, P 1, S 8, F 2. The OSC step reads count 1000
      * (LSB 0xE8, MSB 0x03): OSC_BASE 0x83E8. The closing pass sends the three calibration
      * pattern MRWs and re-centres the gate around
-     * its default 4 UI = 256 with S = T: left scan 193..257 gives 230, right scan 255..319
+     * its default 4 UI = 256 with S = 2T: left scan 129..257 gives 230, right scan 255..383
      * gives 290, centre 260 = 0x0404. Then count 990: with K = 0x100000,
      * E(990) - E(1000) = 271146 - 268435 = 2711, desired floor(2839 / 256) = 11, so every
      * WR_DQ word moves from 16 to 27, and OSC_BASE becomes 0x83DE. The first probe writes
-     * 193 = 0x0301.
+     * 129 = 0x0201.
      */
     mrw_model_build(1, 1, 64, 2);
     device_reset(1, 64);
@@ -1156,7 +1156,7 @@ static void test_job_osc(void)
     expect_event("closing pattern lo", 7, EV_CMD, 0, 0x20, 0x55);
     expect_event("closing pattern hi", 8, EV_CMD, 0, 0x21, 0xAA);
     expect_event("closing pattern inv", 9, EV_CMD, 0, 0x20, 0x01);
-    expect_event("closing first probe", 10, EV_TRIM, 0, 17, 0x0301);
+    expect_event("closing first probe", 10, EV_TRIM, 0, 17, 0x0201);
     expect_int("closing gate", mrw_model_job_word(0, 17), 0x0404);
     expect_int("closing wr", mrw_model_job_word(0, 8), 27);
     expect_int("closing wr 7", mrw_model_job_word(0, 15), 27);
@@ -1204,7 +1204,7 @@ static void test_restore(void)
 
     /*
      * Restore with OSC, one channel and lane: after the MRWs and SETTLE, the closing pass
-     * sends the calibration pattern MRWs and re-centres around the loaded gate word 0x0404 (260): left scan from 197 = 0x0305, with the gate
+     * sends the calibration pattern MRWs and re-centres around the loaded gate word 0x0404 (260) over two UI: left scan from 133 = 0x0205, with the gate
      * window 230..290 centred at 260 again. Count 1000 against the loaded baseline 0x83DE
      * (990): desired floor((268435 - 271146 + 128) / 256) = -11, so WR_DQ 0x0030 (48) moves
      * to 37 = 0x0025, and OSC_BASE becomes 0x83E8.
@@ -1236,7 +1236,7 @@ static void test_restore(void)
     }
     expect_event("restore osc pattern", 2, EV_CMD, 0, 0x20, 0x55);
     expect_int("restore osc settle", events[2].ev[6], 8);
-    expect_event("restore osc first probe", 5, EV_TRIM, 0, 17, 0x0305);
+    expect_event("restore osc first probe", 5, EV_TRIM, 0, 17, 0x0205);
     expect_int("restore osc gate", mrw_model_job_word(0, 17), 0x0404);
     expect_int("restore osc wr", mrw_model_job_word(0, 8), 0x0025);
     expect_int("restore osc base", mrw_model_job_word(0, 24), 0x83E8);

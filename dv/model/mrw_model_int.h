@@ -13,7 +13,7 @@
 #define KIND_NONE 15
 #define MRT_ENTRIES 32
 #define MAX_POINTS 256
-#define MAX_SCAN 512 /* S + F - 1 with S up to 256 and F up to 255 */
+#define MAX_SCAN 768 /* S + F - 1 with S up to 2 * 256 and F up to 255 */
 #define MAX_UNITS MRW_MODEL_MAX_UNITS
 #define BEAT_WORDS 8
 

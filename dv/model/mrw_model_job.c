@@ -425,7 +425,7 @@ static void closing_pass(int ch)
     rdqcal_mrws(ch, STEP_CLOSING);
     for (lane = 0; lane < lanes; lane++)
         anchor[lane] = mrw_linear(start[lane]);
-    mrw_eye_start_fine(&job.eye, lanes, (1 << lanes) - 1, anchor, mrw_build.taps, job.min_run,
+    mrw_eye_start_fine(&job.eye, lanes, (1 << lanes) - 1, anchor, 2 * mrw_build.taps, job.min_run,
                        job.passes);
     while (job.eye.probe_ready)
         run_probe(ch, STEP_CLOSING, &search_gate);
