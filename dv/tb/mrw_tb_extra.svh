@@ -263,30 +263,22 @@ endtask
 // PHYUPD_WINDOW
 // ---------------------------------------------------------------------
 
-// Wait for a phyupd request on any channel; returns the channel or -1
-task automatic extra_wait_phyupd(int limit, output int ch);
-  longint start;
-  start = cycle;
-  ch    = -1;
-  while (cycle - start < limit) begin
-    @(posedge clk);
-    for (int c = 0; c < NUM_CH; c++) if (dfi_phyupd_req[c] === 1'b1 && ch < 0) ch = c;
-    if (ch >= 0) break;
-  end
-endtask
-
 task automatic extra_phyupd_window();
-  longint      closed;
   int          resp;
-  int          ch;
-  int          delay;
+  int          interval;
   int          high;
-  logic [31:0] rdata;
+  int          delay    [NUM_CH];
+  longint      rise     [NUM_CH];
+  longint      fall     [NUM_CH];
+  bit          done     [NUM_CH];
+  longint      start;
+  bit          all_done;
   boot_and_setup(1);
   train_and_check(0, 1);
-  resp = $urandom_range(200, 40);
+  resp     = $urandom_range(200, 40);
+  interval = 16'h2000;
   apb_write(fsp_addr(0, FSP_UPD_CFG), {8'h0, 12'h040, 12'(resp)});
-  apb_write(fsp_addr(0, FSP_TRACK_CFG), {16'h0040, 16'h0100});
+  apb_write(fsp_addr(0, FSP_TRACK_CFG), {16'h0040, 16'(interval)});
   apb_write(REG_PHYUPD_TO, 32'h0);
   apb_write(REG_IRQ_STATUS, 32'h3F);
   allowed_ops     = '1;
@@ -295,66 +287,82 @@ task automatic extra_phyupd_window();
   extra_ack       = '0;
   ctrl_track_en   = 1;
   q_cmd.delete();
+  start = cycle;
   apb_write(REG_CTRL, 32'h2);
 
-  // Acknowledged within TPHYUPD_RESP: a window, no timeout
-  extra_wait_phyupd(60000, ch);
-  if (ch < 0) begin
-    fail($sformatf(
-         "no dfi_phyupd_req within 60000 cycles of CTRL.TRACK_EN (%0d commands seen): oscillator tracking not built",
-         q_cmd.size()));
-  end else begin
-    delay = $urandom_range(resp - 4, 0);
-    $display("[%0d] ch %0d phyupd request, acknowledged after %0d cycles", cycle, ch, delay);
-    repeat (delay) @(posedge clk);
-    if (dfi_phyupd_req[ch] !== 1'b1) fail("dfi_phyupd_req dropped before TPHYUPD_RESP");
-    @(negedge clk);
-    extra_ack[ch] = 1'b1;
-    high = 0;
-    while (dfi_phyupd_req[ch] === 1'b1 && high < 20000) begin
-      @(posedge clk);
-      high++;
-    end
-    if (dfi_phyupd_req[ch] === 1'b1) fail("granted phyupd window never closed");
-    closed = cycle;
-    @(negedge clk);
-    extra_ack[ch] = 1'b0;
-    repeat (4) @(posedge clk);
-    apb_expect(REG_PHYUPD_TO, 32'h0, 32'h0000_FFFF, "PHYUPD_TIMEOUTS after a granted window");
-    apb_expect(REG_IRQ_STATUS, 32'h0, 32'h10, "IRQ_STATUS.PHYUPD_TIMEOUT after a granted window");
-
-    // Withheld: dropped after TPHYUPD_RESP, counted and flagged. The next request may rise
-    // while the checks above run, so its length is taken from the monitor.
-    ch     = -1;
-    while (ch < 0 && cycle - closed < 60000) begin
-      @(posedge clk);
-      for (int c = 0; c < NUM_CH; c++)
-        if (ch < 0 && extra_req_rise[c] > closed && extra_req_fall[c] > extra_req_rise[c]) ch = c;
-    end
-    if (ch < 0) begin
-      fail("no second dfi_phyupd_req rose and fell");
-    end else begin
-      high = int'(extra_req_fall[ch] - extra_req_rise[ch]);
-      $display("[%0d] ch %0d withheld request high for %0d cycles from %0d", cycle, ch, high,
-               extra_req_rise[ch]);
-      if (high != resp)
-        fail($sformatf("withheld phyupd request high %0d cycles, TPHYUPD_RESP %0d", high, resp));
-      repeat (2) @(posedge clk);
-      apb_expect(REG_PHYUPD_TO, 32'h1, 32'h0000_FFFF, "PHYUPD_TIMEOUTS after a withheld ack");
-      apb_expect(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ_STATUS.PHYUPD_TIMEOUT after a withheld ack");
+  // Every channel is due at the start of the run and acknowledged within TPHYUPD_RESP:
+  // one window each, no time-out
+  for (int c = 0; c < NUM_CH; c++) begin
+    delay[c] = $urandom_range(resp - 4, 0);
+    rise[c]  = -1;
+    done[c]  = 0;
+  end
+  all_done = 0;
+  while (!all_done && cycle - start < 60000) begin
+    @(posedge clk);
+    all_done = 1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (rise[c] < 0 && dfi_phyupd_req[c] === 1'b1) begin
+        rise[c] = cycle;
+        $display("[%0d] ch %0d phyupd request, acknowledged after %0d cycles", cycle, c, delay[c]);
+      end
+      if (rise[c] >= 0 && !done[c]) begin
+        if (extra_ack[c] !== 1'b1 && dfi_phyupd_req[c] !== 1'b1) begin
+          fail($sformatf("ch %0d: dfi_phyupd_req dropped before TPHYUPD_RESP", c));
+          done[c] = 1;
+        end else if (extra_ack[c] !== 1'b1 && cycle - rise[c] >= delay[c]) begin
+          extra_ack[c] = 1'b1;
+        end else if (extra_ack[c] === 1'b1 && dfi_phyupd_req[c] !== 1'b1) begin
+          extra_ack[c] = 1'b0;
+          done[c]      = 1;
+        end
+      end
+      if (!done[c]) all_done = 0;
     end
   end
+  extra_ack = '0;
+  for (int c = 0; c < NUM_CH; c++)
+    if (!done[c]) fail($sformatf("ch %0d: no granted phyupd window that closed within 60000 cycles", c));
+  repeat (4) @(posedge clk);
+  apb_expect(REG_PHYUPD_TO, 32'h0, 32'h0000_FFFF, "PHYUPD_TIMEOUTS after granted windows");
+  apb_expect(REG_IRQ_STATUS, 32'h0, 32'h10, "IRQ_STATUS.PHYUPD_TIMEOUT after granted windows");
 
-  // Checks that hold with or without tracking
+  // Withheld at the next due time: every request high exactly TPHYUPD_RESP, one count each
+  for (int c = 0; c < NUM_CH; c++) begin
+    rise[c] = -1;
+    fall[c] = -1;
+  end
+  all_done = 0;
+  start    = cycle;
+  while (!all_done && cycle - start < 2 * interval) begin
+    @(posedge clk);
+    all_done = 1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (rise[c] < 0 && dfi_phyupd_req[c] === 1'b1) rise[c] = cycle;
+      if (rise[c] >= 0 && fall[c] < 0 && dfi_phyupd_req[c] !== 1'b1) fall[c] = cycle;
+      if (fall[c] < 0) all_done = 0;
+    end
+  end
+  for (int c = 0; c < NUM_CH; c++) begin
+    if (fall[c] < 0) begin
+      fail($sformatf("ch %0d: no withheld phyupd request rose and fell", c));
+      continue;
+    end
+    high = int'(fall[c] - rise[c]);
+    $display("[%0d] ch %0d withheld request high for %0d cycles from %0d", cycle, c, high, rise[c]);
+    if (high != resp)
+      fail($sformatf("ch %0d: withheld phyupd request high %0d cycles, TPHYUPD_RESP %0d", c, high,
+                     resp));
+  end
+  repeat (NUM_CH + 4) @(posedge clk);
+  apb_expect(REG_PHYUPD_TO, 32'(NUM_CH), 32'h0000_FFFF, "PHYUPD_TIMEOUTS after withheld acks");
+  apb_expect(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ_STATUS.PHYUPD_TIMEOUT after withheld acks");
+
   apb_write(REG_CTRL, 32'h0);
   repeat (4) @(posedge clk);
   ctrl_track_en = 0;
-  if (ch < 0) begin
-    apb_expect(REG_PHYUPD_TO, 32'h0, 32'h0000_FFFF, "PHYUPD_TIMEOUTS without a request");
-    apb_expect(REG_IRQ_STATUS, 32'h0, 32'h10, "IRQ_STATUS.PHYUPD_TIMEOUT without a request");
-  end
-  extra_ack_on = 0;
-  allowed_ops  = '0;
+  extra_ack_on  = 0;
+  allowed_ops   = '0;
 endtask
 
 // ---------------------------------------------------------------------
