@@ -242,6 +242,19 @@ track_read_cancel     The window of channel 0 closed for good after its OSC_STAR
                       measurements run as usual.
 ===================== ============================================================
 
+``make test`` with the tracking list, the drift list and ``model_selftest``
+(both simulators) passed all 36 lines. Outside the lists we also ran seeds 11
+to 13 of every tracking test, ``track_drift_run`` at NUM_CH 1 and
+LANES_PER_CH 1, ``track_window_edge`` at TAPS_PER_UI 256 and
+``track_gate_burst`` at NUM_CH 3, LANES_PER_CH 3 and TAPS_PER_UI 100 (27
+runs, all passed), and ``track_gate_burst`` under Verilator. As a check of
+the checks we ran copies of the model with one deliberate test bug each.
+The gate settle one cycle short failed ``track_gate_burst``, the
+plausibility window taken as ``>=`` failed ``track_window_edge``, and
+``desired`` without its rounding failed ``track_window_edge`` and
+``track_drift_run`` but passed ``track_k_runtime``, whose steps are all
+limited to 4 taps.
+
 Eye search unit
 ---------------
 
