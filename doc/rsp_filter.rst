@@ -127,3 +127,18 @@ Limits
 * The filtered beat data is not compared as an output. A flipped data bit
   shows in the signature, and a beat passed on with wrong data also makes
   the engines disagree.
+* After an upset the two copies must agree again before a fault clear can
+  hold. Registers that carry no information at the time are kept at their
+  reset value for that reason: the beat register during an abort (nothing
+  passes then), the drain timer while nothing drains, the drain channel
+  outside its pulse, the judgement of a channel with no response in
+  progress and the FIFO_WR channel while no burst is open. The other flops
+  agree again only through traffic. The counts do so when the stale
+  responses are consumed or given up, ``after_stop_q`` when the next
+  command is taken, ``in_rsp_q`` at the channel's next last beat, and
+  ``fifo_open_q`` and ``fifo_ch_q`` when the next FIFO_WR beat is taken. A
+  fault clear before then latches the fault again, as for any cause still
+  present. While the fault is latched no command with a response is issued
+  and the only FIFO_WR beat is copy A's finish, so an upset that sets
+  ``in_rsp_q`` of a channel with nothing outstanding, or copy B's open-burst
+  flag, is cleared only by a reset.

@@ -226,6 +226,11 @@ module mrw_rsp_filter
           live_d[ch] = live_d[ch] + OWED_W'(1);
         end
       end
+
+      // unused judgement back to its reset value
+      if (!in_rsp_d[ch]) begin
+        kind_d[ch] = RSP_PASS;
+      end
     end
   end
 
@@ -268,7 +273,9 @@ module mrw_rsp_filter
     drain_left_d = drain_left_q;
     if (|stale_add) begin
       drain_left_d = limit;
-    end else if (draining && drain_left_q != '0) begin
+    end else if (!draining) begin
+      drain_left_d = '0;
+    end else if (drain_left_q != '0) begin
       drain_left_d = drain_left_q - LIMIT_W'(1);
     end
   end
@@ -317,23 +324,24 @@ module mrw_rsp_filter
     end
   end
 
+  // Nothing passes during an abort, so the beat register is cleared then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_ch_q   <= '0;
       rsp_last_q <= 1'b0;
       rsp_data_q <= '0;
-    end else if (rsp_we) begin
-      rsp_ch_q   <= cmd_rsp_ch;
-      rsp_last_q <= cmd_rsp_last;
-      rsp_data_q <= cmd_rsp_data;
+    end else if (rsp_we || safe_eng_abort) begin
+      rsp_ch_q   <= rsp_we ? cmd_rsp_ch : '0;
+      rsp_last_q <= rsp_we && cmd_rsp_last;
+      rsp_data_q <= rsp_we ? cmd_rsp_data : '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_ch_q <= '0;
-    end else if (drain_expire) begin
-      drain_ch_q <= drain_ch;
+    end else begin
+      drain_ch_q <= drain_expire ? drain_ch : '0;
     end
   end
 
@@ -376,6 +384,10 @@ module mrw_rsp_filter
       stop_armed_d = 1'b1;
     end else if (!fifo_open_d && !rec_filt_hold_valid && !eng_filt_cmd_valid && !fin_valid_q) begin
       stop_armed_d = 1'b0;
+    end
+
+    if (!fifo_open_d && !fin_valid_d) begin
+      fifo_ch_d = '0;
     end
   end
 
