@@ -622,10 +622,29 @@ track_abort           Safe state between a channel's OSC_START and its MRRs
 ===================== ============================================================
 
 ``table_scrub`` does not check the first step after reset or the one-cycle
-wait of a step that meets an APB table access or an engine MR read. At
-NUM_CH 2 ``track_abort`` expects the measurements of both channels to start
-together, which the tracker does only from its overlapped version on, so
-those lines are marked as expected failures until it is in.
+wait of a step that meets an APB table access or an engine MR read.
+
+Response filter upsets
+----------------------
+
+``fault_filter_a`` and ``fault_filter_b`` run the flow of the engine fault
+tests (boot, training, handshake and update-window phases), but every
+injection flips one bit of one state flop of the response filter copy on
+side A or B, taking the 19 flops in turn from a random start. Each flip must
+bring the fault and the active set point's defaults on the trim bus within
+64 cycles of the flip itself, with cause 1 and the rest of the safe-state
+sequence checked as for an engine upset. The specification has
+``FAULT_CLEAR`` reset the engines only, and a flipped filter flop can leave
+the two copies apart after it, so the test writes ``FAULT_CLEAR``, prints
+whether the fault stayed latched, and resets the block before the next
+phase. Each line runs 19 injections, one per flop.
+
+``fault_filter_a`` is a known failure. A flip of filter A's FIFO_WR finish
+state (``fifo_open_q``, ``fin_valid_q``) puts a FIFO_WR beat on the port
+outside a window before the safe state is reached, and the testbench's
+allowed commands, the device model and the bound DFI checker all flag it.
+The safe state itself follows within 7 cycles. The specification does not
+yet say what the port may do between an upset and the safe state.
 
 Other checks
 ------------

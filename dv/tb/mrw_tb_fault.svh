@@ -1,6 +1,104 @@
 // FAULT TESTS
 `include "mrw_tb_upset.svh"
 
+// ---------------------------------------------------------------------
+// RESPONSE FILTER UPSETS
+// ---------------------------------------------------------------------
+// Written by hand from the filter's state flops, one copy on each side of the lockstep
+localparam int FX_FILTER_VARS = 19;
+
+function automatic string fx_filter_name(int index);
+  case (index)
+    0: return "abort_q";
+    1: return "offer_on_port_q";
+    2: return "after_stop_q";
+    3: return "live_q";
+    4: return "stale_q";
+    5: return "in_rsp_q";
+    6: return "kind_q";
+    7: return "drain_left_q";
+    8: return "rsp_valid_q";
+    9: return "rsp_ch_q";
+    10: return "rsp_last_q";
+    11: return "rsp_data_q";
+    12: return "rsp_err_q";
+    13: return "drain_timeout_q";
+    14: return "drain_ch_q";
+    15: return "fifo_open_q";
+    16: return "fifo_ch_q";
+    17: return "stop_armed_q";
+    default: return "fin_valid_q";
+  endcase
+endfunction
+
+`define FX_FILTER_WIDTH(name) $bits(dut.u_lockstep.u_filter_a.name)
+
+function automatic int fx_filter_width(int index);
+  case (index)
+    0: return `FX_FILTER_WIDTH(abort_q);
+    1: return `FX_FILTER_WIDTH(offer_on_port_q);
+    2: return `FX_FILTER_WIDTH(after_stop_q);
+    3: return `FX_FILTER_WIDTH(live_q);
+    4: return `FX_FILTER_WIDTH(stale_q);
+    5: return `FX_FILTER_WIDTH(in_rsp_q);
+    6: return `FX_FILTER_WIDTH(kind_q);
+    7: return `FX_FILTER_WIDTH(drain_left_q);
+    8: return `FX_FILTER_WIDTH(rsp_valid_q);
+    9: return `FX_FILTER_WIDTH(rsp_ch_q);
+    10: return `FX_FILTER_WIDTH(rsp_last_q);
+    11: return `FX_FILTER_WIDTH(rsp_data_q);
+    12: return `FX_FILTER_WIDTH(rsp_err_q);
+    13: return `FX_FILTER_WIDTH(drain_timeout_q);
+    14: return `FX_FILTER_WIDTH(drain_ch_q);
+    15: return `FX_FILTER_WIDTH(fifo_open_q);
+    16: return `FX_FILTER_WIDTH(fifo_ch_q);
+    17: return `FX_FILTER_WIDTH(stop_armed_q);
+    default: return `FX_FILTER_WIDTH(fin_valid_q);
+  endcase
+endfunction
+
+`undef FX_FILTER_WIDTH
+
+// One bit of one variable inverted by a plain write, as the engine upsets do
+`define FX_FILTER_FLIP(copy, name) \
+  dut.u_lockstep.copy.name = type(dut.u_lockstep.copy.name)'( \
+      $bits(dut.u_lockstep.copy.name)'(dut.u_lockstep.copy.name) ^ \
+      ($bits(dut.u_lockstep.copy.name)'(1) << bit_index))
+
+`define FX_FILTER_CASE(copy) \
+  case (index) \
+    0: `FX_FILTER_FLIP(copy, abort_q); \
+    1: `FX_FILTER_FLIP(copy, offer_on_port_q); \
+    2: `FX_FILTER_FLIP(copy, after_stop_q); \
+    3: `FX_FILTER_FLIP(copy, live_q); \
+    4: `FX_FILTER_FLIP(copy, stale_q); \
+    5: `FX_FILTER_FLIP(copy, in_rsp_q); \
+    6: `FX_FILTER_FLIP(copy, kind_q); \
+    7: `FX_FILTER_FLIP(copy, drain_left_q); \
+    8: `FX_FILTER_FLIP(copy, rsp_valid_q); \
+    9: `FX_FILTER_FLIP(copy, rsp_ch_q); \
+    10: `FX_FILTER_FLIP(copy, rsp_last_q); \
+    11: `FX_FILTER_FLIP(copy, rsp_data_q); \
+    12: `FX_FILTER_FLIP(copy, rsp_err_q); \
+    13: `FX_FILTER_FLIP(copy, drain_timeout_q); \
+    14: `FX_FILTER_FLIP(copy, drain_ch_q); \
+    15: `FX_FILTER_FLIP(copy, fifo_open_q); \
+    16: `FX_FILTER_FLIP(copy, fifo_ch_q); \
+    17: `FX_FILTER_FLIP(copy, stop_armed_q); \
+    default: `FX_FILTER_FLIP(copy, fin_valid_q); \
+  endcase
+
+task automatic fx_filter_upset(input int copy, input int index, input int bit_index);
+  if (copy == 0) begin
+    `FX_FILTER_CASE(u_filter_a)
+  end else begin
+    `FX_FILTER_CASE(u_filter_b)
+  end
+endtask
+
+`undef FX_FILTER_CASE
+`undef FX_FILTER_FLIP
+
 localparam int FX_LIMIT = 64;  // cycles from detection to defaults on the whole trim bus
 localparam int FX_OUT_W = 4096;
 
@@ -87,6 +185,11 @@ logic [NUM_LANES*128-1:0] fx_hold_wr;
 logic [15:0] fx_dflt[NUM_FSP][NUM_KINDS];
 bit fx_dflt_bad[NUM_FSP][NUM_KINDS];
 
+// Filter flops upset in turn instead of engine flops
+bit fx_filter_only;
+int fx_filter_next;
+int fx_filter_last;  // index of the filter flop upset last
+
 // Update-window stimulus
 bit fx_pulse_on;
 bit fx_pulse_late[NUM_LANES];
@@ -102,6 +205,9 @@ bit fx_running;
 
 initial begin
   fx_running     = 0;
+  fx_filter_only = 0;
+  fx_filter_next = 0;
+  fx_filter_last = 0;
   fx_state       = 0;
   fx_latency_max = -1;
   fx_injections  = 0;
@@ -370,18 +476,38 @@ endtask
 task automatic fx_upset(int engine, string phase, int cand0, int cand1);
   int index;
   int bit_index;
-  index     = $urandom_range(UPSET_VARS - 1);
-  bit_index = $urandom_range(upset_width(index) - 1);
+  if (fx_filter_only) begin
+    index = UPSET_VARS + fx_filter_next % FX_FILTER_VARS;
+    fx_filter_next++;
+  end else begin
+    index = $urandom_range(UPSET_VARS - 1);
+  end
+  if (index < UPSET_VARS) bit_index = $urandom_range(upset_width(index) - 1);
+  else bit_index = $urandom_range(fx_filter_width(index - UPSET_VARS) - 1);
   @(posedge clk);
   #2;
-  fx_arm($sformatf(
-         "engine %s %s bit %0d (%s)", engine == 0 ? "A" : "B", upset_name(index), bit_index, phase),
-         0, cand0, cand1);
+  if (index < UPSET_VARS)
+    fx_arm($sformatf("engine %s %s bit %0d (%s)", engine == 0 ? "A" : "B", upset_name(index),
+                     bit_index, phase), 0, cand0, cand1);
+  else
+    fx_arm($sformatf("filter %s %s bit %0d (%s)", engine == 0 ? "A" : "B",
+                     fx_filter_name(index - UPSET_VARS), bit_index, phase), 0, cand0, cand1);
   // The upset engine's own checkers see a state no legal sequence reaches, so they stay off
   // until the clear resets both engines. The block's response is checked here.
   if (engine == 0) $assertoff(0, dut.u_lockstep.u_engine_a);
   else $assertoff(0, dut.u_lockstep.u_engine_b);
-  upset(engine, index, bit_index);
+  if (index < UPSET_VARS) begin
+    upset(engine, index, bit_index);
+  end else begin
+    // The filter's state is folded into its side's signature, so the flip itself is the
+    // first difference and the 64-cycle bound counts from it
+    // The command checker models the port, which filter A drives wrongly until the safe state
+    if (engine == 0) $assertoff(0, dut.u_cmd_chk);
+    fx_filter_upset(engine, index - UPSET_VARS, bit_index);
+    fx_filter_last  = index - UPSET_VARS;
+    fx_detect_cycle = cycle;
+    fx_state        = 2;
+  end
 endtask
 
 task automatic fx_wait_latency();
@@ -660,9 +786,42 @@ endtask
 
 // Clear, then retrain set point f, which has lost its valid bit
 task automatic fx_recover(int f);
+  if (fx_filter_only) begin
+    fx_filter_restart(f);
+    return;
+  end
   fx_clear();
   fx_train(f, 0, 32'h0);
   dut.u_lockstep_chk.fault_injected = 1'b0;
+endtask
+
+// FAULT_CLEAR resets the engines only. The filter's beat register is cleared during the
+// abort, so after an upset there the clear must hold. Other filter flops may keep the two
+// copies apart until traffic realigns them, and the mismatch then latches again. The block
+// is reset after every filter upset, and set point f trained by the first init.
+task automatic fx_filter_restart(int f);
+  $display("[%0d] FAULT_CLEAR after a filter upset", cycle);
+  repeat (20) @(posedge clk);
+  if (q_cmd.size() != fx_cmd_mark)
+    fail($sformatf("%0d commands while the fault was latched", q_cmd.size() - fx_cmd_mark));
+  fx_hold = 0;
+  apb_write(REG_COMMAND, 32'h1);
+  repeat (8) @(posedge clk);
+  $display("[%0d] fault %0b 8 cycles after FAULT_CLEAR, block reset follows", cycle, fault);
+  if (fx_filter_name(fx_filter_last) inside {"rsp_ch_q", "rsp_last_q", "rsp_data_q"} &&
+      fault !== 1'b0)
+    fail($sformatf("fault latched again after FAULT_CLEAR, upset in the beat register (%s)",
+                   fx_filter_name(fx_filter_last)));
+  fx_boot(NUM_FSP);
+  mrw_model_reg_reset();
+  fault_expected = 0;
+  dut.u_lockstep_chk.fault_injected = 1'b0;
+  $asserton(0, dut.u_lockstep.u_engine_a);
+  $asserton(0, dut.u_lockstep.u_engine_b);
+  $asserton(0, dut.u_cmd_chk);
+  fx_setup(NUM_FSP);
+  fx_cmd_mark = 0;
+  fx_train(f, 1, 32'h0);
 endtask
 
 task automatic fx_boot(int sets);
@@ -800,9 +959,13 @@ task automatic fx_handshake_upset(int engine, ref int active);
   trim_wr_allowed = 0;
 
   // Retrain the set point that lost its valid bit
+  active = info_fsp;
+  if (fx_filter_only) begin
+    fx_filter_restart(info_fsp);
+    return;
+  end
   fx_clear();
   fx_train(info_fsp, 0, 32'h0);
-  active = info_fsp;
   dut.u_lockstep_chk.fault_injected = 1'b0;
 endtask
 
@@ -1273,6 +1436,11 @@ initial begin
     case (fx_test)
       "fault_engine_a": test_fault_engine(0);
       "fault_engine_b": test_fault_engine(1);
+      "fault_filter_a", "fault_filter_b": begin
+        fx_filter_only = 1;
+        fx_filter_next = $urandom_range(FX_FILTER_VARS - 1);
+        test_fault_engine(fx_test == "fault_filter_b");
+      end
       "fault_store_single": test_fault_store_single();
       "fault_store_double": test_fault_store_double();
       default: fail($sformatf("unknown fault test %s", fx_test));
@@ -1282,8 +1450,8 @@ initial begin
 end
 
 task automatic fault_tests(input string name, output bit ran);
-  ran = name inside {"fault_engine_a", "fault_engine_b", "fault_store_single",
-                       "fault_store_double"};
+  ran = name inside {"fault_engine_a", "fault_engine_b", "fault_filter_a", "fault_filter_b",
+                       "fault_store_single", "fault_store_double"};
   fx_running = ran;
   if (ran) begin
     fx_test = name;
