@@ -352,44 +352,49 @@ to 385,448 DFI cycles per training (median 263,328) against the limit of
 
 ``drift_residual`` misses its target of 3 taps in three of the four builds,
 and those lines stay in the list as known failures. The figures of
-``make test`` (list ``dv/tests/train.txt``, seeds 1, 2, 3 and 5) are below,
-in taps, as the worst over the run and, after the slash, the worst over its
-second half.
+``make test`` (list ``dv/tests/train.txt``, seeds 1, 2, 3 and 5, with the
+closing pass scanning the gate two UI either side) are below, in taps, as
+the worst over the run and, after the slash, the worst over its second
+half.
 
 ========================== ============= ============= ======
 Build                      Write DQ      Gate          Result
 ========================== ============= ============= ======
-default                    3.0 / 3.0     4.0 / 2.5     missed
-NUM_CH 4                   3.0 / 3.0     11.5 / 2.5    missed
-TAPS_PER_UI 256, 4266 MT/s 6.0 / 5.0     11.0 / 2.5    missed
-TAPS_PER_UI 256, 533 MT/s  2.0 / 1.0     3.0 / 2.5     met
+default                    3.0 / 3.0     2.5 / 2.5     met
+NUM_CH 4                   5.0 / 3.0     3.5 / 2.5     missed
+TAPS_PER_UI 256, 4266 MT/s 8.0 / 5.0     5.5 / 2.5     missed
+TAPS_PER_UI 256, 533 MT/s  3.0 / 1.0     5.0 / 2.5     missed
 ========================== ============= ============= ======
 
-Every worst figure falls in the cycle ``dfi_init_complete`` rises, and the
-words then equal the model's training result. The gate's miss comes from
-the closing pass, whose fine re-centre scans one UI either side of the gate
-word. When the window's half width plus the drift since the gate step
-reaches a UI, the far edge lies beyond the scan, the scan's last position
-is taken as the edge, and the gate keeps about half the drift. Gate windows
-are drawn 5T/4 to 2T wide, so a drift of 3T/8 is covered at best and none
-at 2T. Gate tracking then takes the rest up within the run. The write DQ
-miss at TAPS_PER_UI 256 is kept by oscillator tracking, which follows only
-changes of the delay: the write eye search leaves 3 taps without drift on
-the same channel (4 taps with it), the drift between the channel's
-closing-pass measurement and ``dfi_init_complete`` adds 2 taps until the
-first tracking step, and whole-tap drift steps between measurements add up
-to 1 tap. The closing pass moved every channel's write DQ words by exactly
-the drift since its oscillator step. ``drift_follow`` stays within 1 tap
-(write DQ) and 2 taps (gate) in every build.
+Every missed figure falls in the cycle ``dfi_init_complete`` rises, and the
+words then equal the model's training result. The closing pass re-centres
+the gate and corrects the write DQ words one channel after another, so the
+words of the first channels lag by the drift during the rest of the pass
+(here up to 5.5 taps of gate and 4 taps of write DQ) until tracking takes
+the lag up. The write DQ miss at TAPS_PER_UI 256 and 4266 MT/s also stays
+in the second half, because oscillator tracking follows only changes of the
+delay: the write eye search leaves 3 taps without drift on the same channel
+(4 taps with it), and whole-tap drift steps between measurements add up to
+1 tap. The closing pass moved every channel's write DQ words by exactly the
+drift since its oscillator step. ``drift_follow`` stays within 1 tap (write
+DQ) and 2 taps (gate) in every build.
+
+With the earlier closing pass, which scanned the gate one UI either side,
+the same lines gave write DQ and gate figures at ``dfi_init_complete`` of
+3.0 and 4.0 (default), 3.0 and 11.5 (NUM_CH 4), 6.0 and 11.0 (TAPS_PER_UI
+256) and 2.0 and 3.0 taps (533 MT/s, met). Where the window's half width
+plus the drift since the gate step reached a UI, the far edge lay beyond
+the scan and the gate kept about half the drift.
 
 We also ran, outside the list, the three 4266 MT/s lines with
-``+DRIFT_CYCLES=0``, so that the residual is the training's own miss, and
-eight more seeds of the four builds (11 to 18). Without drift, write DQ was
-within 2, 1 and 3 taps (the last at TAPS_PER_UI 256) and the gate within
-0.5 taps. Across the extra seeds the gate was 1.5 to 14.5 taps off at
-``dfi_init_complete`` and at most 2.5 taps in the second half of every run,
-write DQ reached 5.0 taps at TAPS_PER_UI 256 and 4266 MT/s, and both seeds
-at 533 MT/s met the target.
+``+DRIFT_CYCLES=0`` on the earlier closing pass, so that the residual is
+the training's own miss: write DQ was within 2, 1 and 3 taps (the last at
+TAPS_PER_UI 256) and the gate within 0.5 taps. Eight more seeds of the four
+builds (11 to 18) on the current closing pass met the target at
+TAPS_PER_UI 64 (default build and NUM_CH 4, two seeds each) and missed it
+on all four TAPS_PER_UI 256 seeds: gate 4.0 to 5.5 taps and write DQ up to
+6.0 taps, with at most 2.5 taps of gate and 4.0 taps of write DQ in the
+second half of each run.
 
 The main cases also run without the oscillator step (``+STEPS=7f``) and
 with the 1D steps only (``+STEPS=2f``), so a failure can be placed in a step.

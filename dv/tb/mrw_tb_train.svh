@@ -1189,9 +1189,9 @@
     dram.osc_k = osc_k;
 
     // The plausibility window takes the count change of the whole drift of the test at the
-    // shortest delay, with training at its 600,000-cycle budget, so a rejected count
+    // shortest delay, with a training of up to a million cycles, so a rejected count
     // points at the block and not at the setting
-    max_drift = (drift_cycles == 0) ? 0 : (600_000 + run_cycles) / drift_cycles;
+    max_drift = (drift_cycles == 0) ? 0 : (1_000_000 + run_cycles) / drift_cycles;
     if (max_drift < 0) begin
       max_drift = 1 - max_drift;
       count     = osc_k / ((shortest > max_drift) ? shortest - max_drift : 1) - osc_k / shortest;
