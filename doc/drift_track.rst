@@ -203,18 +203,9 @@ tap. A step is limited to four taps, so a drift faster than four
 taps per interval is not followed in one measurement.
 
 The residual is measured by the ``drift_residual`` lines of the training
-list (``make test``), against a limit of 3 taps, with drift running from
-before the first init. On the overlapped tracker with the two-UI closing
-re-centre, the default build (seed 1) stays within it: write DQ worst
-3.0 taps, gate worst 2.5 taps. The other three lines are listed as
-expected failures. At ``dfi_init_complete`` they miss by 5.0 (write DQ) and
-3.5 (gate) taps at four channels, 8.0 and 5.5 at ``T = 256``, and 3.0 and
-5.0 at ``T = 256`` and 533 MT/s. Over the second half of each run the
-gate misses by 2.5 taps in all three and the write DQ by 3.0, 5.0 and 1.0
-taps. The worst misses are on channel 0 at ``dfi_init_complete``, which
-points at drift that builds up between channel 0's closing pass and the end
-of the training. Neither that nor the write DQ miss of 5.0 taps while
-tracking at ``T = 256`` has been analysed further.
+list (``make test``) against a limit of 3 taps. Their figures, and the three
+builds that miss it at ``dfi_init_complete``, are in *Test plan*, section
+Training.
 
 Checks
 ------
