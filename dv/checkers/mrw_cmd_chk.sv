@@ -28,7 +28,8 @@ module mrw_cmd_chk
     input logic               filt_regs_rsp_err,
     input logic               eng_dfi_job_done,
     input job_status_e        eng_dfi_job_status,
-    input logic        [23:0] step_limit
+    input logic        [23:0] step_limit,
+    input logic               fault_injected       // a test upset a flop, the lockstep checker's bit
 );
 
   logic [BEAT_W+22:0] payload;
@@ -207,10 +208,16 @@ module mrw_cmd_chk
     end
   end
 
+  // The model follows the specification, so it no longer matches the block
+  // once a test has upset a flop of response filter A.
+  logic model_off;
+
+  assign model_off = !rst_n_sync || fault_injected;
+
   // An offer already on the port when its channel's responses turn stale
   // stays there, so only a command offered afresh is checked.
   a_no_take_while_stale :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
+  assert property (@(posedge clk) disable iff (model_off)
       take && !offer_seen_q && 32'(cmd_req_ch) < NUM_CH |-> !stale_now[cmd_req_ch])
   else
     $error(
@@ -230,12 +237,12 @@ module mrw_cmd_chk
   end
 
   a_counts_fit :
-  assert property (@(posedge clk) disable iff (!rst_n_sync) counts_fit)
+  assert property (@(posedge clk) disable iff (model_off) counts_fit)
   else $error("more than 15 responses owed or stale on one channel");
 
   // Beats passed on and beats reported, one cycle after the port
   a_rsp_passed :
-  assert property (@(posedge clk) disable iff (!rst_n_sync) filt_eng_rsp_valid == beat_pass_q)
+  assert property (@(posedge clk) disable iff (model_off) filt_eng_rsp_valid == beat_pass_q)
   else
     $error(
         "response beat %s",
@@ -243,7 +250,7 @@ module mrw_cmd_chk
     );
 
   a_rsp_err :
-  assert property (@(posedge clk) disable iff (!rst_n_sync) filt_regs_rsp_err == beat_drop_q)
+  assert property (@(posedge clk) disable iff (model_off) filt_regs_rsp_err == beat_drop_q)
   else
     $error(
         "RSP_ERR %s",
@@ -280,5 +287,6 @@ bind mrw_top mrw_cmd_chk #(
     .filt_regs_rsp_err (filt_regs_rsp_err),
     .eng_dfi_job_done  (eng_dfi_job_done),
     .eng_dfi_job_status(eng_dfi_job_status),
-    .step_limit        (regs_eng_cfg.step_limit)
+    .step_limit        (regs_eng_cfg.step_limit),
+    .fault_injected    (u_lockstep_chk.fault_injected)
 );
