@@ -127,6 +127,13 @@ Limits
 * The filtered beat data is not compared as an output. A flipped data bit
   shows in the signature, and a beat passed on with wrong data also makes
   the engines disagree.
+* Copy A alone decides the FIFO_WR finish. An upset that sets its
+  ``fifo_open_q`` or ``fin_valid_q`` makes the safe-state abort arm the
+  finish, so a lone beat 1 of a FIFO_WR goes to the port a few cycles after
+  the fault, outside any handshake or window. Offering the finish only once
+  copy B asks for it as well (two cycles later) would prevent this. It is
+  not built, because the recovery unit would then have to wait for copy B's
+  open flag too before its first MRW.
 * After an upset the two copies must agree again before a fault clear can
   hold. Registers that carry no information at the time are kept at their
   reset value for that reason: the beat register during an abort (nothing
