@@ -215,18 +215,20 @@ PM_WL        WL_PULSE, one beat             bit ``l``: all 64 bits of lane ``l``
 Bits of ``pat_seq_unit_pass`` beyond the mode's units are 0. The pass
 counts of PM_CBT and PM_FIFO restart at ``seq_pat_seed``.
 
-``mrw_drift_track #(NUM_CH, LANES_PER_CH)`` asks the sequencer for
-oscillator measurements while tracking. The sequencer takes a request only
-while no job runs, reads the channel's OSC_BASE and WR_OFS words, and
-issues OSC_START and the two MRRs only while ``dfi_eng_win_grant`` of that
-channel is high.
+``mrw_drift_track #(NUM_CH, LANES_PER_CH)`` asks the sequencer for short
+oscillator jobs of one channel while tracking: a start job (OSC_START) and,
+``OSC_RUNTIME`` cycles or more later, a read job (the channel's OSC_BASE and
+WR_OFS words, then the two MRRs). The sequencer takes a request only while
+no job runs, and issues each command only while ``dfi_eng_win_grant`` of
+that channel is high.
 
 ========================= === ================= ================================================
 Port                      Dir Type              Meaning
 ========================= === ================= ================================================
-``drift_seq_osc_req``     out logic             measurement wanted, held until done
+``drift_seq_osc_req``     out logic             job wanted, held until done
+``drift_seq_osc_read``    out logic             1 for a read job, 0 for a start job
 ``drift_seq_osc_ch``      out [1:0]             its channel, stable while requested
-``seq_drift_osc_done``    in  logic             pulse, the values below are valid
+``seq_drift_osc_done``    in  logic             pulse, the job ended; after a read job the values below are valid
 ``seq_drift_osc_count``   in  [14:0]            count, ``{MSB[6:0], LSB[7:0]}``
 ``seq_drift_osc_base``    in  trim_data_t       the channel's OSC_BASE word
 ``seq_drift_osc_ofs``     in  trim_data_t [L-1:0] the lanes' WR_OFS words
