@@ -649,7 +649,11 @@ state (``fifo_open_q``, ``fin_valid_q``) puts a FIFO_WR beat on the port
 outside a window before the safe state is reached, and the testbench's
 allowed commands, the device model and the bound DFI checker all flag it.
 The safe state itself follows within 7 cycles. The specification does not
-yet say what the port may do between an upset and the safe state.
+yet say what the port may do between an upset and the safe state. In the
+same run a flip of bit 7 of filter A's ``stale_q`` before ``dfi_init_start``
+fell left the handshake under the fault without completion for 400,000
+cycles, with 4 of the 8 recovery MRWs sent, where Safe state says that
+every handshake under the fault completes.
 
 Other checks
 ------------
