@@ -95,6 +95,13 @@ that a stopped burst may still need its beat, so it waits before its first
 MRW. Like any command, the finishing beat waits while its channel has a
 stale response.
 
+These four flops are kept twice in each filter (the second copy is
+``finish_twin_q``), and ``filt_rec_fin_valid`` and ``filt_rec_fin_open``
+are driven only while both copies agree. The safe-state abort is itself a
+stop and arms the finish, so an upset that fakes an open burst in copy A
+would otherwise send a lone beat 1 to the port after the fault. The twin
+needs no lag, so the finish leaves in the same cycle as before.
+
 Drain time-out
 --------------
 
@@ -127,13 +134,9 @@ Limits
 * The filtered beat data is not compared as an output. A flipped data bit
   shows in the signature, and a beat passed on with wrong data also makes
   the engines disagree.
-* Copy A alone decides the FIFO_WR finish. An upset that sets its
-  ``fifo_open_q`` or ``fin_valid_q`` makes the safe-state abort arm the
-  finish, so a lone beat 1 of a FIFO_WR goes to the port a few cycles after
-  the fault, outside any handshake or window. Offering the finish only once
-  copy B asks for it as well (two cycles later) would prevent this. It is
-  not built, because the recovery unit would then have to wait for copy B's
-  open flag too before its first MRW.
+* An upset that clears the open-burst state of a burst that is really open
+  leaves that burst unfinished, because the finish then needs both copies
+  of the state.
 * After an upset the two copies must agree again before a fault clear can
   hold. Registers that carry no information at the time are kept at their
   reset value for that reason: the beat register during an abort (nothing
@@ -143,9 +146,9 @@ Limits
   agree again only through traffic. The counts do so when the stale
   responses are consumed or given up, ``after_stop_q`` when the next
   command is taken, ``in_rsp_q`` at the channel's next last beat, and
-  ``fifo_open_q`` and ``fifo_ch_q`` when the next FIFO_WR beat is taken. A
-  fault clear before then latches the fault again, as for any cause still
-  present. While the fault is latched no command with a response is issued
-  and the only FIFO_WR beat is copy A's finish, so an upset that sets
-  ``in_rsp_q`` of a channel with nothing outstanding, or copy B's open-burst
-  flag, is cleared only by a reset.
+  ``fifo_open_q``, ``fifo_ch_q`` and ``finish_twin_q`` when the next FIFO_WR
+  beat is taken. A fault clear before then latches the fault again, as for
+  any cause still present. While the fault is latched no command with a
+  response and no FIFO_WR beat 0 is issued, so an upset that sets
+  ``in_rsp_q`` of a channel with nothing outstanding, or an open-burst flag,
+  is cleared only by a reset.

@@ -352,56 +352,101 @@ module mrw_rsp_filter
   // was taken, unless it is already on offer. The port would be left in
   // the middle of a burst, so the recovery unit offers beat 1 with zero
   // data when this side asks for it.
-  logic            fifo_open_q;  // beat 0 taken, beat 1 not yet
-  logic            fifo_open_d;
-  logic [CH_W-1:0] fifo_ch_q;
-  logic [CH_W-1:0] fifo_ch_d;
-  logic            stop_armed_q;  // a stopped engine may leave a FIFO_WR open
-  logic            stop_armed_d;
-  logic            fin_valid_q;  // beat 1 of our own on offer
-  logic            fin_valid_d;
+  //
+  // The state is kept twice and the request needs both copies. An upset
+  // that fakes an open burst would otherwise send a lone beat 1 once the
+  // safe-state abort, itself a stop, arms the finish.
+  typedef struct packed {
+    logic            open;   // beat 0 taken, beat 1 not yet
+    logic [CH_W-1:0] ch;
+    logic            armed;  // a stopped engine may leave a FIFO_WR open
+    logic            fin;    // beat 1 of our own on offer
+  } finish_t;
 
-  always_comb begin
-    fifo_open_d  = fifo_open_q;
-    fifo_ch_d    = fifo_ch_q;
-    fin_valid_d  = fin_valid_q;
-    stop_armed_d = stop_armed_q;
+  function automatic finish_t finish_next(
+      input finish_t now, input logic take_now, input cmd_op_e op, input logic last,
+      input logic [CH_W-1:0] ch, input logic stop, input logic held, input logic engine_offer);
+    finish_t next;
+    next = now;
 
-    if (take && mux_filt_cmd_op == CMD_FIFO_WR) begin
-      fifo_open_d = !mux_filt_cmd_last;
-      fifo_ch_d   = mux_filt_cmd_ch;
+    if (take_now && op == CMD_FIFO_WR) begin
+      next.open = !last;
+      next.ch   = ch;
     end
 
-    if (fin_valid_q && take && !rec_filt_hold_valid) begin
-      fin_valid_d = 1'b0;
-    end else if (stop_armed_q && fifo_open_q && !fin_valid_q && !rec_filt_hold_valid &&
-                 !eng_filt_cmd_valid) begin
-      fin_valid_d = 1'b1;
+    if (now.fin && take_now && !held) begin
+      next.fin = 1'b0;
+    end else if (now.armed && now.open && !now.fin && !held && !engine_offer) begin
+      next.fin = 1'b1;
     end
 
     // armed from the stop until nothing the engines left can open a burst
-    if (stop_pulse) begin
-      stop_armed_d = 1'b1;
-    end else if (!fifo_open_d && !rec_filt_hold_valid && !eng_filt_cmd_valid && !fin_valid_q) begin
-      stop_armed_d = 1'b0;
+    if (stop) begin
+      next.armed = 1'b1;
+    end else if (!next.open && !held && !engine_offer && !now.fin) begin
+      next.armed = 1'b0;
     end
 
-    if (!fifo_open_d && !fin_valid_d) begin
-      fifo_ch_d = '0;
+    if (!next.open && !next.fin) begin
+      next.ch = '0;
     end
-  end
+    return next;
+  endfunction
+
+  logic               fifo_open_q;
+  logic    [CH_W-1:0] fifo_ch_q;
+  logic               stop_armed_q;
+  logic               fin_valid_q;
+  finish_t            finish_twin_q;  // second copy of the four flops above
+  finish_t            finish_now;
+  finish_t            finish_d;
+  finish_t            finish_twin_d;
+  logic               finish_agree;
+
+  assign finish_now = '{
+          open: fifo_open_q,
+          ch: fifo_ch_q,
+          armed: stop_armed_q,
+          fin: fin_valid_q
+      };
+
+  assign finish_d = finish_next(
+      finish_now,
+      take,
+      mux_filt_cmd_op,
+      mux_filt_cmd_last,
+      mux_filt_cmd_ch,
+      stop_pulse,
+      rec_filt_hold_valid,
+      eng_filt_cmd_valid
+  );
+
+  assign finish_twin_d = finish_next(
+      finish_twin_q,
+      take,
+      mux_filt_cmd_op,
+      mux_filt_cmd_last,
+      mux_filt_cmd_ch,
+      stop_pulse,
+      rec_filt_hold_valid,
+      eng_filt_cmd_valid
+  );
+
+  assign finish_agree = (finish_now == finish_twin_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_open_q  <= 1'b0;
-      fifo_ch_q    <= '0;
-      fin_valid_q  <= 1'b0;
-      stop_armed_q <= 1'b0;
+      fifo_open_q   <= 1'b0;
+      fifo_ch_q     <= '0;
+      stop_armed_q  <= 1'b0;
+      fin_valid_q   <= 1'b0;
+      finish_twin_q <= '0;
     end else begin
-      fifo_open_q  <= fifo_open_d;
-      fifo_ch_q    <= fifo_ch_d;
-      fin_valid_q  <= fin_valid_d;
-      stop_armed_q <= stop_armed_d;
+      fifo_open_q   <= finish_d.open;
+      fifo_ch_q     <= finish_d.ch;
+      stop_armed_q  <= finish_d.armed;
+      fin_valid_q   <= finish_d.fin;
+      finish_twin_q <= finish_twin_d;
     end
   end
 
@@ -411,7 +456,7 @@ module mrw_rsp_filter
   // XOR fold of every flop, so a single upset always changes the signature.
   localparam int unsigned KIND_W = $bits(rsp_kind_e);
   localparam int unsigned STATE_W = 3 + NUM_CH * (2 * OWED_W + 1 + KIND_W) + LIMIT_W +
-      (4 + 2 * CH_W + BEAT_W) + (3 + CH_W);
+      (4 + 2 * CH_W + BEAT_W) + 2 * (3 + CH_W);
   localparam int unsigned SIG_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
   logic [        STATE_W-1:0] state_bits;
@@ -437,7 +482,8 @@ module mrw_rsp_filter
     fifo_open_q,
     fifo_ch_q,
     stop_armed_q,
-    fin_valid_q
+    fin_valid_q,
+    finish_twin_q
   };
 
   assign state_padded = (SIG_WORDS * SIG_W)'(state_bits);
@@ -452,9 +498,9 @@ module mrw_rsp_filter
   // ---------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------
-  assign filt_rec_fin_valid      = fin_valid_q;
+  assign filt_rec_fin_valid      = finish_agree && fin_valid_q;
   assign filt_rec_fin_ch         = fifo_ch_q;
-  assign filt_rec_fin_open       = stop_armed_q && fifo_open_q;
+  assign filt_rec_fin_open       = finish_agree && stop_armed_q && fifo_open_q;
   assign filt_eng_rsp_valid      = rsp_valid_q;
   assign filt_eng_rsp_ch         = rsp_ch_q;
   assign filt_eng_rsp_last       = rsp_last_q;
