@@ -109,7 +109,11 @@ A 24-bit down-counter is loaded with ``STEP_LIMIT`` (0 acts as 1) whenever a
 response turns stale, and counts down while any channel has a stale count.
 When it would reach 0 with stale responses left, every stale count is
 cleared, and in the next cycle ``filt_regs_drain_timeout`` pulses with
-``filt_regs_drain_ch``, the lowest channel that still had one. The register
+``filt_regs_drain_ch``, the lowest channel that still had one. The timer
+is held at 0 while nothing drains, and a stale count found with the timer
+at 0 is given up at once. Only an upset makes a count stale without
+loading the timer, and such a count would otherwise hold its channel's
+commands for ever, a recovery MRW under the fault included. The register
 file sets ``TRAIN_STATUS.timeout`` and the channel field from it. A stale
 response must therefore begin within ``STEP_LIMIT`` cycles of the last time
 a response turned stale. A later beat is judged afresh.

@@ -267,7 +267,10 @@ module mrw_rsp_filter
 
   assign limit = (regs_filt_step_limit == '0) ? LIMIT_W'(1) : regs_filt_step_limit;
   assign draining = |stale_nz;
-  assign drain_expire = draining && (drain_left_q == LIMIT_W'(1));
+  // A count that turned stale without a reload (only an upset does that)
+  // finds the timer at 0 and is given up at once instead of holding its
+  // channel for ever.
+  assign drain_expire = draining && (drain_left_q <= LIMIT_W'(1));
 
   always_comb begin
     drain_left_d = drain_left_q;
