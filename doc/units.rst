@@ -222,17 +222,17 @@ WR_OFS words, then the two MRRs). The sequencer takes a request only while
 no job runs, and issues each command only while ``dfi_eng_win_grant`` of
 that channel is high.
 
-========================= === ================= ================================================
-Port                      Dir Type              Meaning
-========================= === ================= ================================================
-``drift_seq_osc_req``     out logic             job wanted, held until done
-``drift_seq_osc_read``    out logic             1 for a read job, 0 for a start job
-``drift_seq_osc_ch``      out [1:0]             its channel, stable while requested
-``seq_drift_osc_done``    in  logic             pulse, the job ended; after a read job the values below are valid
-``seq_drift_osc_count``   in  [14:0]            count, ``{MSB[6:0], LSB[7:0]}``
-``seq_drift_osc_base``    in  trim_data_t       the channel's OSC_BASE word
-``seq_drift_osc_ofs``     in  trim_data_t [L-1:0] the lanes' WR_OFS words
-========================= === ================= ================================================
+========================= === ===================== ================================================
+Port                      Dir Type                  Meaning
+========================= === ===================== ================================================
+``drift_seq_osc_req``     out logic                 job wanted, held until done
+``drift_seq_osc_read``    out logic                 1 for a read job, 0 for a start job
+``drift_seq_osc_ch``      out [1:0]                 its channel, stable while requested
+``seq_drift_osc_done``    in  logic                 pulse, the job ended; after a read job the values below are valid
+``seq_drift_osc_count``   in  [14:0]                count, ``{MSB[6:0], LSB[7:0]}``
+``seq_drift_osc_base``    in  trim_data_t           the channel's OSC_BASE word
+``seq_drift_osc_ofs``     in  trim_data_t [L-1:0]   the lanes' WR_OFS words
+========================= === ===================== ================================================
 
 Around the engines
 ------------------
