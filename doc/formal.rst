@@ -108,8 +108,10 @@ Properties
 ----------
 
 Lockstep
-  ``ls_safe_mismatch`` is never 1 after reset, with every engine input free.
-  The proof is bounded at 14 steps. Within them the engines issue commands
+  ``ls_safe_mismatch`` is never 1 after reset, with every input of the
+  lockstep wrapper free: the engines' inputs and the raw command responses,
+  which reach the two response filter copies (one a side) as they reach the
+  engines. The proof is bounded at 14 steps. Within them the engines issue commands
   (covered at step 8), but no training trim write is reached, so the later steps of a
   training job are checked only by simulation.
 
