@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 the plan and reported each fault with its failing case. A second review of
-the amended plan added DR-16 to DR-21, and a review of the landed RTL and
-testbench added DR-22 to DR-26. The plan and the specification carry
+the amended plan added DR-16 to DR-21, and reviews of the landed RTL and
+testbench added DR-22 to DR-28. The plan and the specification carry
 every fix below. The last column names the test or run that shows the fix,
 or says that none does yet.
 
@@ -37,7 +37,7 @@ or says that none does yet.
      - medium
      - The gate vote keeps counting while a step waits for a window, so several taps queue for one tap of drift.
      - One pending gate step per lane, votes held cleared until the step is applied and has settled.
-     - partly: ``drift_residual`` keeps every gate word within 3 taps under gate drift; no run grants windows late on purpose
+     - ``track_gate_burst`` (votes, pending steps and the settle time against the reference model, with samples at the threshold and during the settle), ``track_drift_run`` (gate drift with random phyupd grants and ctrlupd windows, every gate step predicted); ``drift_follow`` keeps every gate word within 2 taps
    * - DR-05
      - medium
      - The tracker runs through handshakes, times out and lands a pending step on the next set point.
@@ -77,7 +77,7 @@ or says that none does yet.
      - high
      - Channels trained one after another drift apart before the first window.
      - Baseline after the final write eye and a closing pass on every channel before ``dfi_init_complete``.
-     - partly: the closing pass is built and runs in every training with the oscillator step, but ``drift_residual`` starts the drift after training and measures against the trained word plus the drift, so drift through training is not measured
+     - ``drift_residual`` (drift from before the first init, every write DQ and gate trim against the true centre from ``dfi_init_complete`` on): met in the default build, missed at NUM_CH 4 and at TAPS_PER_UI 256 because the closing pass serves the channels one after another (listed in the README)
    * - DR-13
      - medium
      - A valid 20-tap eye can miss the coarse-run rule.
@@ -87,7 +87,7 @@ or says that none does yet.
      - medium
      - Oscillator quantization grows with taps per UI.
      - Per-set-point run time and K of 24 bits or more.
-     - ``drift_residual`` at TAPS_PER_UI 256 at 4266 and 533 MT/s; the oscillator runs of the channels do not overlap yet (listed in the README)
+     - oscillator runs of the channels overlap (``track_drift_run`` at NUM_CH 4, every step against the reference model); ``drift_residual`` and ``drift_follow`` at TAPS_PER_UI 256 at 4266 and 533 MT/s, where the closing pass, not the quantization, sets the residual
    * - DR-15
      - medium
      - The top-level statistics may not fit the CI time.
@@ -148,6 +148,16 @@ or says that none does yet.
      - The fault-injection and random-start runs do not run under Verilator, so the safe-state paths reach the coverage figure only through exclusions.
      - Both run under Verilator, the random start through its randomized reset with the line's seed.
      - ``vlt`` flags on the ``fault_*`` and ``boot_random`` lines; ``make coverage``
+   * - DR-27
+     - high
+     - An upset in the counters of the single response filter on the shared path is not seen by the comparator, and both engines take the same wrong responses.
+     - One filter copy a side inside the lockstep, its outputs compared and its state folded into the signature; an owed count found with no drain time left is given up at once, so an upset cannot hold the handshake.
+     - ``fault_filter_a``, ``fault_filter_b`` (every filter flop upset on each side, safe state within 64 cycles, handshake completes); the lockstep proof of ``make formal`` with the responses free
+   * - DR-28
+     - high
+     - The closing pass re-centres the gate one UI either side, so for a window up to 2T wide the far edge leaves the scan as soon as the gate drifts, and the gate keeps up to 11 taps of the drift during training.
+     - The closing re-centre, in training and restore, scans two UI either side.
+     - ``drift_residual`` (gate at ``dfi_init_complete`` from 11.5 to 3.5 taps at NUM_CH 4), ``train_restore`` with ``+DRIFT=1``
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free
