@@ -725,8 +725,8 @@ closed for ``max(TPHYUPD_RESP, 1) + 2`` consecutive cycles. By then the
 request has timed out (see Update windows). A read not yet finished is
 cancelled: a command already on offer stays on offer until it is taken, no
 further command of that measurement follows, and the responses it is owed
-are consumed and dropped. Write steps already computed stay pending. The
-channel is measured again when it is next due, so a controller that
+are consumed and dropped. A conversion not yet finished computes no step.
+Write steps already computed stay pending. The channel is measured again when it is next due, so a controller that
 withholds ``dfi_phyupd_ack`` sees one request per interval. The other
 channels' measurements go on.
 
@@ -784,6 +784,10 @@ the vote reaches +8 the lane gets a pending gate step of +1 tap, and at -8
 one of -1 tap, and the vote is cleared. A lane has at most one pending gate
 step. From the cycle the step becomes pending until it has been applied and
 64 more cycles have passed, the vote stays at 0 and samples are ignored.
+Exactly, a sample of cycle ``t`` counts only while the lane has no pending
+gate step and ``t > a + 64``, where ``a`` is the cycle in which its last gate
+step was applied. The step is pending from the cycle after the sample that
+brings the vote to +8 or -8.
 Gate steps do not raise ``dfi_phyupd_req``. They wait for any open window of
 the channel, a phyupd window of oscillator tracking or a ctrlupd window.
 
