@@ -130,9 +130,11 @@ centering: check-files check-sim-tool
 # build as a target-specific addition, so both builds keep the same settings.
 VLT_COVERAGE_OPTS ?= --coverage-line --coverage-user dv/coverage/verilator.vlt
 COVERAGE_EXCL     ?= dv/coverage/exclusions
-# The training-step list is left out: its full trainings take about 8 minutes each
-# under Verilator, which would put the target past the CI time limit.
-COVERAGE_FLAGS    ?= --leave-out dv/tests/train.txt
+# The training-step list and the parameter-range list are left out: their full
+# trainings take from 8 to over 30 minutes each under Verilator, which would put the
+# target past the CI time limit, and the range list's macro-build lines need the SRAM
+# model, which the coverage build does not read.
+COVERAGE_FLAGS    ?= --leave-out dv/tests/train.txt --leave-out dv/tests/range.txt
 
 .PHONY: coverage vlt-cov-build clean-coverage
 coverage: check-files
