@@ -340,15 +340,18 @@ training of the default build simulates about 180,000 to 390,000 cycles in
 processor time.
 
 ``make centering`` with every step gave 199 of 200 channels within 2 taps
-(99.5%, target 95%). The one miss, channel seed 100009, has its lane 1 write
-leveling result 127 taps late, at the next clock period's transition. The
+(99.5%, target 95%). The one miss, channel seed 100041, has its lane 0 write
+leveling result 128 taps late, at the next clock period's transition. The
 model, given the same results, chose the same word, so the search followed
 the specification's rule for runs. The feedback is periodic, and with P = 1
 jitter at the run edges can give the second high run more coarse points than
-the first. Worst errors of the other channels were
-2 taps on 45 channels, 1 tap or less on the rest. The 100 runs took 178,300
-to 385,448 DFI cycles per training (median 263,328) against the limit of
-600,000, and ``train_time`` (``make test``) measured 210,280 cycles for seed 1.
+the first. An earlier run, before the closing pass scanned the gate two UI
+either side, missed channel seed 100009 in the same way and hit 100041; we
+did not trace why the two channels changed places. Worst errors of the
+other channels were 2 taps on 45 channels, 1 tap or less on the rest. The
+100 runs took 190,637 to 422,878 DFI cycles per training (median 292,150)
+against the limit of 600,000, and ``train_time`` (``make test``) measured
+215,113 cycles for seed 1.
 
 ``drift_residual`` misses its target of 3 taps in three of the four builds,
 and those lines stay in the list as known failures. The figures of
