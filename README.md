@@ -122,7 +122,7 @@ unless stated.
 | Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst for engine and response-filter upsets, 3 for store flips | `make test` (`fault_*` lines) |
 | Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -47.5 ps worst, 75 failing endpoints (missed, see known issues) | `make synth` |
 | Cells and area of the default build | | 112,605 cells (17,278 registers), 17,480 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
-| RTL line and branch coverage | 90% each | 95.69% of lines, 96.87% of branches, measured before the tracker rewrite and the response filter move, over every list but the training-step list (120 runs); not yet re-measured on the current lists (exclusions in `dv/coverage/exclusions`) | `make coverage` |
+| RTL line and branch coverage | 90% each | 95.98% of lines, 96.99% of branches over every list but the training-step and parameter-range lists (exclusions in `dv/coverage/exclusions`) | `make coverage` |
 | Invariants proved | four invariants | lockstep (bounded, depth 14), window (k-induction), decode and poisoned words (bounded, depth 10), drift step (unbounded), delta size (bounded, depth 7), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor; M34 left the table when its line was rewritten | `make mutants` |
 | Test suite | all pass | 270 lines, 327 runs with the Verilator ones: 323 passed, 4 expected failures (`drift_residual` seeds 2, 3, 5 and `rate_switch` seed 2, see known issues) | `make test` |
