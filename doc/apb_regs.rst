@@ -181,7 +181,8 @@ One encoder serves APB writes of both tables. There are 3 + 11 decoders:
   Their data and uncorrectable flags are registered, so ``regs_drv_dflt``
   and ``regs_drv_dflt_ue`` follow the active set point and any table write
   one cycle later. They reset to the kinds' reset values with clear flags;
-* the scrub decoder reads the entry at the scrubber's position.
+* the scrub decoder reads the codeword that the scrubber registered one
+  cycle earlier.
 
 Scrubber
 ~~~~~~~~
@@ -190,31 +191,57 @@ The scrubber walks MR entries 0 to 31 and then the default table, row by row
 and kind 0 to 10 in each row, and wraps. A step is due ``max(N, 3)`` cycles
 after the last one started, where N is ``SCRUB_CFG.INTERVAL`` and 0 stops the
 walk. A due step waits for a cycle without ``regs_tbl_rd``, ``regs_tbl_wr``
-and ``eng_regs_mrt_rd_valid``, so its report and write-back never meet those
-of an APB or engine access. The table words are flops, so the step decodes
-and writes back in one cycle and needs no lock. The minimum gap is the one
-of the shadow scrubber, so one register sets both with the same meaning.
+and ``eng_regs_mrt_rd_valid``. The minimum gap is the one of the shadow
+scrubber, so one register sets both with the same meaning.
+
+A step runs in three stages, because selecting one of the table's
+codewords, decoding it and steering the result back into the table did not
+fit one cycle at the slow corner of ``make synth``:
+
+#. in the step cycle g the multiplexer selects the entry at the walk
+   position, and the codeword and the position are registered;
+#. in g + 1 the scrub decoder decodes the registered codeword, and the
+   corrected codeword with its error flags is registered;
+#. in g + 2 the write-back is made at the lowest priority of the entry, and
+   an uncorrectable word is reported.
+
+Each stage carries a drop flag. It is set when the entry is loaded by any
+other source at the end of g, g + 1 or g + 2: an APB write, an APB, engine
+or row correction, or a repair of a default word by an APB read or by the
+active row. A dropped step neither writes nor counts, so the newer value is
+kept and a word corrected by another decoder is counted once. The flag is
+built from each source's own condition and index compared with the stage's
+position, so it does not wait for the table's priority logic. The steps
+are at least three cycles apart, so the three stages never hold two steps
+at once.
+
+A testbench that deposits a fault into the scrubbed entry between g and
+g + 2 sees it overwritten by the write-back, because a deposit is not a
+write that the drop flag can see.
 
 Single-bit errors
 ~~~~~~~~~~~~~~~~~
 
-Every decoder that finds a single-bit error writes the corrected codeword
-back at the end of that cycle. Without the write-back, the row decoders
-would count one error in every cycle. Per entry the priority is: APB write,
-then APB correction or repair, then the scrubber's write, then engine or row
-correction. Two corrections of one word in a cycle carry the same codeword.
+Every decoder other than the scrubber's that finds a single-bit error
+writes the corrected codeword back at the end of that cycle. Without the
+write-back, the row decoders would count one error in every cycle. Per entry
+the priority is: APB write, then APB correction or repair, then engine or row
+correction, then the scrubber's write-back. Two corrections of one word in a
+cycle carry the same codeword.
 
 SBE_COUNT counts corrected words, not decoder hits. In one cycle the default
-field adds the number of row decoders that corrected a word plus one for an
-APB read or a scrub step that corrected a word outside the active row. A
-word in the active row is already counted by its row decoder. The MR field
-adds one per MR decoder that corrected a word, but only one when the engine
-and an APB read corrected the same entry. A scrub step never shares its cycle
-with either. Both increments are registered in the tables before they reach the
-counter, so a correction shows in SBE_COUNT and sets ``IRQ_STATUS.SBE`` one
-cycle after its write-back. Without the register, the row decoders, the count
-of their hits and the saturating add formed the longest path of ``make synth``,
-with about 1 ps to spare in its layout estimate.
+field adds the number of row decoders that corrected a word, plus one for an
+APB read that corrected a word outside the active row, plus one for a scrub
+write-back of a corrected word. A word in the active row is already counted
+by its row decoder, and a scrub of it is dropped. The MR field adds one per
+MR decoder that corrected a word, but only one when the engine and an APB
+read corrected the same entry, plus one for a scrub write-back. Both
+increments are registered in the tables before they reach the counter, so a
+correction shows in SBE_COUNT and sets ``IRQ_STATUS.SBE`` one cycle after
+its write-back, and a scrub correction four cycles after the step. Without
+the register, the row decoders, the count of their hits and the saturating
+add formed the longest path of ``make synth``, with about 1 ps to spare in
+its layout estimate.
 Any correction sets ``IRQ_STATUS.SBE``. A word held wrong by a testbench
 ``force`` will be counted every cycle until the count saturates, because the
 write-back cannot land.
@@ -231,8 +258,10 @@ combinational ``ue_report_t`` with ``ch`` zero:
 * ``regs_safe_dflt_ue`` for an APB read or a scrub step of the default
   table (``fsp`` the row, ``index`` the kind).
 
-A scrub step reports on the same outputs, at the lowest priority, which it
-never needs because it does not share a cycle with the other reads.
+A scrub step reports from its third stage on the same outputs, at the
+lowest priority. An APB or engine read in that cycle that finds an
+uncorrectable word of the same table takes the output, and the safe state
+is entered by that report instead.
 
 The APB read answers with PSLVERR and the data bits as stored, since the
 decoder leaves an uncorrectable word unchanged. An uncorrectable word seen by
@@ -243,7 +272,8 @@ A default word found uncorrectable is rewritten with the code of its kind's
 reset value, also while ``CTRL.LOCK`` is 1:
 
 * at the end of A1 of the APB read that found it;
-* in the cycle of the scrub step that found it;
+* in the third stage of the scrub step that found it, unless the step is
+  dropped;
 * for the active row, in every cycle that ``safe_regs_fault`` is high and a
   row decoder flags it.
 

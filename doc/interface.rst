@@ -361,10 +361,50 @@ The MR table and the default table are scrubbed by a walk of their own, on
 the same interval and with the same timing rules, one entry per step. It
 covers MR entries 0 to 31 and then the default words of set point 0 to
 ``NUM_FSP - 1``, kind 0 to 10. A step that falls in a cycle with an APB
-access to either table or an engine MR read waits one cycle. A single-bit
-error is written back corrected in the cycle of the step. An uncorrectable MR
-entry is reported (cause 5) and kept. An uncorrectable default word is
-reported (cause 4) and rewritten with the encoded reset value of its kind.
+access to either table (its first access-phase cycle) or an engine MR read
+waits until a cycle without one, and the next interval counts from the
+step's start.
+
+A table scrub step is a pipeline of three cycles. With the step in cycle g:
+
+===== ===================================================================
+Cycle Action
+===== ===================================================================
+g     the entry's codeword is read, and the walk advances
+g + 1 the codeword is decoded
+g + 2 write-back of the corrected codeword (single-bit error), or of the
+      encoded reset value of the kind (uncorrectable default word), at the
+      end of the cycle; an uncorrectable word is reported to the safe state
+g + 4 ``SBE_COUNT`` and ``IRQ_STATUS.SBE`` hold the correction from this cycle
+===== ===================================================================
+
+The read and the write-back are one atomic pair. The write-back is dropped,
+and the step counts nothing in ``SBE_COUNT``, when the same word is written
+by anything else at the end of cycle g, g + 1 or g + 2. The word then keeps
+that other write. The writes that drop it are:
+
+* an APB write of the entry whose first access-phase cycle is g + 1 or
+  g + 2;
+* an APB read of the entry, with its first access-phase cycle in g + 1 or
+  g + 2, that finds a single-bit error (corrected and counted by the read)
+  or an uncorrectable default word (rewritten with the reset value);
+* an engine MR read of the entry in g + 1 or g + 2 that finds a single-bit
+  error (corrected and counted by the engine read);
+* for a default word of the active set point in cycle g, g + 1 or g + 2, the
+  correction of the active row in that cycle, and its repair while the fault
+  is latched (see Safe state).
+
+An APB write whose first access-phase cycle is g + 3 or later comes after the
+write-back, so the step counts its correction and the APB value is read back.
+A word of the active row is corrected by the active row in the cycle of the
+read, so the step that reads it never writes it back or counts it.
+
+An uncorrectable MR entry is reported (cause 5) and kept. An uncorrectable
+default word is reported (cause 4) and rewritten with the encoded reset value
+of its kind unless the write-back is dropped. The report is made in g + 2
+whether or not the write-back is dropped. When an APB or engine read reports
+an uncorrectable word of the same table in g + 2, that report is the one
+passed on and the step's report is lost. The fault is entered either way.
 
 Register map
 ------------
@@ -1135,8 +1175,11 @@ client                                        read, and every other client waits
 Mirror or APB write and the scrub of the same The write is served before the scrub's read or after
 word                                          its write-back, never between, and its value is kept.
                                               A write before the read is itself scrubbed.
-APB table write or engine MR read and the     The table scrub step waits one cycle, and the write's
-table scrub                                   value is kept.
+APB table access or engine MR read and the    A step waits for a cycle without either. A write of the
+table scrub                                   word in the two cycles after the step's read, or a
+                                              correction or repair of it in the read cycle or
+                                              those two, is kept and drops the write-back (see
+                                              Scrubbing).
 Delta and a poisoned word of its lane         The delta is dropped for the whole lane.
 Training write or correction and a poisoned   The word is not written.
 word
