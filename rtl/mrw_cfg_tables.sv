@@ -199,39 +199,32 @@ module mrw_cfg_tables
   // SCRUBBER
   // ---------------------------------------------------------------------
   // One entry per step, MR entries first and then the default table row by row.
-  // A step waits for a cycle without an APB table access or an engine MR read,
-  // so its report and its write-back never meet theirs.
+  // A step waits for a cycle without an APB table access or an engine MR read.
   localparam int unsigned KIND_W = 4;
   localparam logic [SCRUB_W-1:0] SCRUB_MIN_GAP = SCRUB_W'(3);
   localparam logic [MRT_IDX_W-1:0] LAST_ENTRY = MRT_IDX_W'(MRT_ENTRIES - 1);
   localparam logic [FSP_W-1:0] LAST_FSP = FSP_W'(NUM_FSP - 1);
   localparam logic [KIND_W-1:0] LAST_KIND = KIND_W'(NUM_KINDS - 1);
 
-  logic       [  SCRUB_W-1:0] scrub_wait_q;  // cycles since the last step started
-  logic                       scrub_in_dflt_q;
-  logic       [MRT_IDX_W-1:0] scrub_entry_q;
-  logic       [    FSP_W-1:0] scrub_fsp_q;
-  logic       [   KIND_W-1:0] scrub_kind_q;
-  logic       [  SCRUB_W-1:0] scrub_gap;
-  logic                       scrub_step;
-  logic                       scrub_wrap;
-  trim_cw_t                   scrub_read_cw;
-  /* verilator lint_off UNUSEDSIGNAL */  // the scrub needs the codeword, not the data
-  trim_data_t                 scrub_read_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  trim_cw_t                   scrub_fixed_cw;
-  logic                       scrub_single_raw;
-  logic                       scrub_double_raw;
-  logic                       scrub_mrt_single;
-  logic                       scrub_mrt_double;
-  logic                       scrub_dflt_single;
-  logic                       scrub_dflt_double;
+  typedef struct packed {
+    logic                 in_dflt;
+    logic [MRT_IDX_W-1:0] entry;
+    logic [FSP_W-1:0]     fsp;
+    logic [KIND_W-1:0]    kind;
+  } scrub_pos_t;
+
+  logic       [SCRUB_W-1:0] scrub_wait_q;  // cycles since the last step started
+  scrub_pos_t               scrub_pos_q;  // walk position, next entry to read
+  logic       [SCRUB_W-1:0] scrub_gap;
+  logic                     scrub_step;
+  logic                     scrub_wrap;
 
   assign scrub_gap  = (regs_tbl_scrub_interval < SCRUB_MIN_GAP) ? SCRUB_MIN_GAP
                                                                 : regs_tbl_scrub_interval;
   assign scrub_step = (regs_tbl_scrub_interval != '0) && (scrub_wait_q >= scrub_gap)
                       && !regs_tbl_rd && !regs_tbl_wr && !eng_regs_mrt_rd_valid;
-  assign scrub_wrap = scrub_in_dflt_q && (scrub_fsp_q == LAST_FSP) && (scrub_kind_q == LAST_KIND);
+  assign scrub_wrap = scrub_pos_q.in_dflt && (scrub_pos_q.fsp == LAST_FSP)
+                      && (scrub_pos_q.kind == LAST_KIND);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,31 +238,69 @@ module mrw_cfg_tables
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_in_dflt_q <= 1'b0;
-      scrub_entry_q   <= '0;
-      scrub_fsp_q     <= '0;
-      scrub_kind_q    <= '0;
+      scrub_pos_q <= '0;
     end else if (scrub_step) begin
-      if (!scrub_in_dflt_q) begin
-        scrub_entry_q   <= scrub_entry_q + 1'b1;
-        scrub_in_dflt_q <= (scrub_entry_q == LAST_ENTRY);
-      end else if (scrub_kind_q != LAST_KIND) begin
-        scrub_kind_q <= scrub_kind_q + 1'b1;
+      if (!scrub_pos_q.in_dflt) begin
+        scrub_pos_q.entry   <= scrub_pos_q.entry + 1'b1;
+        scrub_pos_q.in_dflt <= (scrub_pos_q.entry == LAST_ENTRY);
+      end else if (scrub_pos_q.kind != LAST_KIND) begin
+        scrub_pos_q.kind <= scrub_pos_q.kind + 1'b1;
       end else begin
-        scrub_kind_q    <= '0;
-        scrub_fsp_q     <= scrub_wrap ? '0 : scrub_fsp_q + 1'b1;
-        scrub_in_dflt_q <= !scrub_wrap;
+        scrub_pos_q.kind    <= '0;
+        scrub_pos_q.fsp     <= scrub_wrap ? '0 : scrub_pos_q.fsp + 1'b1;
+        scrub_pos_q.in_dflt <= !scrub_wrap;
       end
     end
   end
 
+  // Other writes of a scrubbed word
+  // A stage is dropped when any other source loads its word, so the read-correct-write
+  // never lands over a newer value. The terms are those of the update priority below,
+  // built from each source's own condition so the flags do not wait for the table muxes.
+  localparam int unsigned SCRUB_STAGES = 3;
+
+  scrub_pos_t [SCRUB_STAGES-1:0] touch_pos;
+  logic       [SCRUB_STAGES-1:0] touched;
+
   always_comb begin
-    scrub_read_cw = mrt_cw_q[scrub_entry_q];
-    if (scrub_in_dflt_q) begin
+    for (int unsigned i = 0; i < SCRUB_STAGES; i++) begin
+      logic apb_hit;
+      logic row_hit;
+      apb_hit = 1'b0;
+      row_hit = 1'b0;
+      if (!touch_pos[i].in_dflt) begin
+        apb_hit = (apb_mrt_write || apb_mrt_single)
+                  && (regs_tbl_index == SLOT_W'(touch_pos[i].entry));
+        row_hit = eng_single && (eng_regs_mrt_rd_idx == touch_pos[i].entry);
+      end else begin
+        apb_hit = (apb_dflt_write || apb_dflt_single || apb_dflt_double)
+                  && (regs_tbl_fsp == touch_pos[i].fsp)
+                  && (regs_tbl_index == SLOT_W'(touch_pos[i].kind));
+        for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+          if (32'(touch_pos[i].kind) == k && dfi_regs_active_fsp == touch_pos[i].fsp
+              && (row_single[k] || (safe_regs_fault && row_double[k]))) begin
+            row_hit = 1'b1;
+          end
+        end
+      end
+      touched[i] = apb_hit || row_hit;
+    end
+  end
+
+  // Stage 1: select and register
+  logic       scrub_s1_valid_q;
+  logic       scrub_s1_drop_q;
+  scrub_pos_t scrub_s1_pos_q;
+  trim_cw_t   scrub_s1_cw_q;
+  trim_cw_t   scrub_read_cw;
+
+  always_comb begin
+    scrub_read_cw = mrt_cw_q[scrub_pos_q.entry];
+    if (scrub_pos_q.in_dflt) begin
       scrub_read_cw = '0;
       for (int unsigned f = 0; f < NUM_FSP; f++) begin
         for (int unsigned k = 0; k < NUM_KINDS; k++) begin
-          if (32'(scrub_fsp_q) == f && 32'(scrub_kind_q) == k) begin
+          if (32'(scrub_pos_q.fsp) == f && 32'(scrub_pos_q.kind) == k) begin
             scrub_read_cw = dflt_cw_q[f][k];
           end
         end
@@ -277,24 +308,92 @@ module mrw_cfg_tables
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_s1_valid_q <= 1'b0;
+      scrub_s1_drop_q  <= 1'b0;
+      scrub_s1_pos_q   <= '0;
+      scrub_s1_cw_q    <= '0;
+    end else begin
+      scrub_s1_valid_q <= scrub_step;
+      if (scrub_step) begin
+        scrub_s1_drop_q <= touched[0];
+        scrub_s1_pos_q  <= scrub_pos_q;
+        scrub_s1_cw_q   <= scrub_read_cw;
+      end
+    end
+  end
+
+  // Stage 2: decode
+  logic       scrub_s2_valid_q;
+  logic       scrub_s2_drop_q;
+  logic       scrub_s2_single_q;
+  logic       scrub_s2_double_q;
+  scrub_pos_t scrub_s2_pos_q;
+  trim_cw_t   scrub_s2_fixed_cw_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the scrub needs the codeword, not the data
+  trim_data_t scrub_read_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  trim_cw_t   scrub_fixed_cw;
+  logic       scrub_single_raw;
+  logic       scrub_double_raw;
+
   mrw_secded_dec u_scrub_dec (
-      .dec_codeword_in (scrub_read_cw),
+      .dec_codeword_in (scrub_s1_cw_q),
       .dec_data_out    (scrub_read_data),
       .dec_codeword_out(scrub_fixed_cw),
       .dec_err_single  (scrub_single_raw),
       .dec_err_double  (scrub_double_raw)
   );
 
-  assign scrub_mrt_single  = scrub_step && !scrub_in_dflt_q && scrub_single_raw;
-  assign scrub_mrt_double  = scrub_step && !scrub_in_dflt_q && scrub_double_raw;
-  assign scrub_dflt_single = scrub_step && scrub_in_dflt_q && scrub_single_raw;
-  assign scrub_dflt_double = scrub_step && scrub_in_dflt_q && scrub_double_raw;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_s2_valid_q    <= 1'b0;
+      scrub_s2_drop_q     <= 1'b0;
+      scrub_s2_single_q   <= 1'b0;
+      scrub_s2_double_q   <= 1'b0;
+      scrub_s2_pos_q      <= '0;
+      scrub_s2_fixed_cw_q <= '0;
+    end else begin
+      scrub_s2_valid_q <= scrub_s1_valid_q;
+      if (scrub_s1_valid_q) begin
+        scrub_s2_drop_q     <= scrub_s1_drop_q || touched[1];
+        scrub_s2_single_q   <= scrub_single_raw;
+        scrub_s2_double_q   <= scrub_double_raw;
+        scrub_s2_pos_q      <= scrub_s1_pos_q;
+        scrub_s2_fixed_cw_q <= scrub_fixed_cw;
+      end
+    end
+  end
+
+  // Stage 3: write back and report
+  // The write-back is the lowest update of its word, so a source that touches the word
+  // in this cycle wins it by priority. The drop flag of this cycle only stops the count.
+  logic scrub_write;
+  logic scrub_landed;
+  logic scrub_mrt_single;
+  logic scrub_mrt_double;
+  logic scrub_dflt_single;
+  logic scrub_dflt_double;
+
+  assign touch_pos[0] = scrub_pos_q;
+  assign touch_pos[1] = scrub_s1_pos_q;
+  assign touch_pos[2] = scrub_s2_pos_q;
+
+  assign scrub_write       = scrub_s2_valid_q && !scrub_s2_drop_q;
+  assign scrub_landed      = scrub_write && !touched[2];
+  assign scrub_mrt_single  = scrub_landed && !scrub_s2_pos_q.in_dflt && scrub_s2_single_q;
+  assign scrub_dflt_single = scrub_landed && scrub_s2_pos_q.in_dflt && scrub_s2_single_q;
+
+  // An uncorrectable word is reported even when its write-back is dropped.
+  assign scrub_mrt_double  = scrub_s2_valid_q && !scrub_s2_pos_q.in_dflt && scrub_s2_double_q;
+  assign scrub_dflt_double = scrub_s2_valid_q && scrub_s2_pos_q.in_dflt && scrub_s2_double_q;
 
   // ---------------------------------------------------------------------
   // MR TABLE UPDATE
   // ---------------------------------------------------------------------
-  // An APB write wins over a scrub of the same entry. Two scrubs of one entry in a
-  // cycle carry the same corrected word.
+  // An APB write wins over every correction of the same entry, and the scrub write-back
+  // comes last. Two corrections of one entry in a cycle carry the same corrected word.
   logic     [MRT_ENTRIES-1:0] mrt_load;
   trim_cw_t [MRT_ENTRIES-1:0] mrt_next;
 
@@ -307,12 +406,13 @@ module mrw_cfg_tables
       end else if (apb_mrt_single && 32'(regs_tbl_index) == e) begin
         mrt_load[e] = 1'b1;
         mrt_next[e] = apb_fixed_cw;
-      end else if (scrub_mrt_single && 32'(scrub_entry_q) == e) begin
-        mrt_load[e] = 1'b1;
-        mrt_next[e] = scrub_fixed_cw;
       end else if (eng_single && 32'(eng_regs_mrt_rd_idx) == e) begin
         mrt_load[e] = 1'b1;
         mrt_next[e] = eng_fixed_cw;
+      end else if (scrub_write && !scrub_s2_pos_q.in_dflt && scrub_s2_single_q
+                   && 32'(scrub_s2_pos_q.entry) == e) begin
+        mrt_load[e] = 1'b1;
+        mrt_next[e] = scrub_s2_fixed_cw_q;
       end
     end
   end
@@ -348,7 +448,8 @@ module mrw_cfg_tables
         logic row_hit;
         logic scrub_hit;
         apb_hit         = (32'(regs_tbl_fsp) == f) && (32'(regs_tbl_index) == k);
-        scrub_hit       = (32'(scrub_fsp_q) == f) && (32'(scrub_kind_q) == k);
+        scrub_hit       = scrub_write && scrub_s2_pos_q.in_dflt
+                          && (32'(scrub_s2_pos_q.fsp) == f) && (32'(scrub_s2_pos_q.kind) == k);
         row_hit         = (32'(dfi_regs_active_fsp) == f);
         dflt_load[f][k] = 1'b0;
         dflt_next[f][k] = apb_write_cw;
@@ -360,18 +461,18 @@ module mrw_cfg_tables
         end else if (apb_dflt_single && apb_hit) begin
           dflt_load[f][k] = 1'b1;
           dflt_next[f][k] = apb_fixed_cw;
-        end else if (scrub_dflt_double && scrub_hit) begin
-          dflt_load[f][k] = 1'b1;
-          dflt_next[f][k] = KIND_RESET_CW[k];
-        end else if (scrub_dflt_single && scrub_hit) begin
-          dflt_load[f][k] = 1'b1;
-          dflt_next[f][k] = scrub_fixed_cw;
         end else if (row_hit && safe_regs_fault && row_double[k]) begin
           dflt_load[f][k] = 1'b1;
           dflt_next[f][k] = KIND_RESET_CW[k];
         end else if (row_hit && row_single[k]) begin
           dflt_load[f][k] = 1'b1;
           dflt_next[f][k] = row_fixed_cw[k];
+        end else if (scrub_hit && scrub_s2_double_q) begin
+          dflt_load[f][k] = 1'b1;
+          dflt_next[f][k] = KIND_RESET_CW[k];
+        end else if (scrub_hit && scrub_s2_single_q) begin
+          dflt_load[f][k] = 1'b1;
+          dflt_next[f][k] = scrub_s2_fixed_cw_q;
         end
       end
     end
@@ -408,7 +509,7 @@ module mrw_cfg_tables
       regs_safe_mrt_ue.index = regs_tbl_index;
     end else if (scrub_mrt_double) begin
       regs_safe_mrt_ue.valid = 1'b1;
-      regs_safe_mrt_ue.index = SLOT_W'(scrub_entry_q);
+      regs_safe_mrt_ue.index = SLOT_W'(scrub_s2_pos_q.entry);
     end
   end
 
@@ -420,14 +521,14 @@ module mrw_cfg_tables
       regs_safe_dflt_ue.index = regs_tbl_index;
     end else if (scrub_dflt_double) begin
       regs_safe_dflt_ue.valid = 1'b1;
-      regs_safe_dflt_ue.fsp   = scrub_fsp_q;
-      regs_safe_dflt_ue.index = SLOT_W'(scrub_kind_q);
+      regs_safe_dflt_ue.fsp   = scrub_s2_pos_q.fsp;
+      regs_safe_dflt_ue.index = SLOT_W'(scrub_s2_pos_q.kind);
     end
   end
 
-  // A word seen by two decoders in one cycle counts once. An APB read or a scrub of
-  // the active row is also seen by the row decoders, and both MR ports may read one
-  // entry. A scrub step never meets an APB or engine read.
+  // A word seen by two decoders in one cycle counts once. An APB read of the active row
+  // is also seen by the row decoders, and both MR ports may read one entry. A scrub
+  // write-back counts only when no other source touched its word.
   logic [INC_W-1:0] dflt_sbe_inc;
   logic [INC_W-1:0] mrt_sbe_inc;
   logic [INC_W-1:0] dflt_sbe_inc_q;
@@ -435,7 +536,7 @@ module mrw_cfg_tables
 
   always_comb begin
     dflt_sbe_inc = INC_W'(apb_dflt_single && (regs_tbl_fsp != dfi_regs_active_fsp))
-        + INC_W'(scrub_dflt_single && (scrub_fsp_q != dfi_regs_active_fsp));
+        + INC_W'(scrub_dflt_single);
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
       dflt_sbe_inc = dflt_sbe_inc + INC_W'(row_single[k]);
     end
