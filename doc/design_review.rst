@@ -5,9 +5,10 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 the plan and reported each fault with its failing case. A second review of
 the amended plan added DR-16 to DR-21, and reviews of the landed RTL and
-testbench added DR-22 to DR-28. The plan and the specification carry
-every fix below. The last column names the test or run that shows the fix,
-or says that none does yet.
+testbench added DR-22 to DR-28. The plan and the specification carry every
+fix up to DR-28. DR-29 comes from a synthesis run at the slow corner, and the
+specification carries its fix. The last column names the test or run that
+shows the fix, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -158,6 +159,11 @@ or says that none does yet.
      - The closing pass re-centres the gate one UI either side, so for a window up to 2T wide the far edge leaves the scan as soon as the gate drifts, and the gate keeps up to 11 taps of the drift during training.
      - The closing re-centre, in training and restore, scans two UI either side.
      - ``drift_residual`` (gate at ``dfi_init_complete`` from 11.5 to 3.5 taps at NUM_CH 4), ``train_restore`` with ``+DRIFT=1``
+   * - DR-29
+     - high
+     - The table scrubber selects one codeword out of the whole MR and default table, decodes it and writes the correction back in one cycle. ``make synth`` at the slow corner found the path 59.8 ps short, at 22 endpoints in the default table.
+     - The step selects and registers the codeword, decodes it in the next cycle and writes back in the one after. The write-back is dropped, and not counted, when an APB write, another decoder's correction or a repair writes the word in those cycles.
+     - ``make synth`` (no failing endpoint in the tables); ``table_scrub``, ``sbe_three``, ``sbe_on_write``, ``bad_default`` and ``reg_access`` on the new timing. No test drives a write into the cycles between the read and the write-back yet.
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free

@@ -227,9 +227,11 @@ so with N of 1 or 2 the scrubber cannot take every cycle from APB.
 
 The write-back runs from the RAM's read data through the bank's decoder to
 the RAM's write port in one cycle. This is the one path in the store that
-starts and ends at the macro, and it has not been timed by ``make synth``
-yet. If it fails, the write-back moves one cycle later and the lock grows to
-two cycles.
+starts and ends at the macro. ``make synth`` times it through the macro's
+timing model at the slow corner and lists no failing endpoint at the macro
+pins, so the write-back stays in the cycle after the read. The table
+scrubber, whose words are flops, needed three stages instead (see *APB
+register file*, section Scrubber).
 
 Error reports
 -------------
