@@ -1175,11 +1175,8 @@ client                                        read, and every other client waits
 Mirror or APB write and the scrub of the same The write is served before the scrub's read or after
 word                                          its write-back, never between, and its value is kept.
                                               A write before the read is itself scrubbed.
-APB table access or engine MR read and the    A step waits for a cycle without either. A write of the
-table scrub                                   word in the two cycles after the step's read, or a
-                                              correction or repair of it in the read cycle or
-                                              those two, is kept and drops the write-back (see
-                                              Scrubbing).
+APB table write or engine MR read and the     The table scrub step waits one cycle, and the write's
+table scrub                                   value is kept.
 Delta and a poisoned word of its lane         The delta is dropped for the whole lane.
 Training write or correction and a poisoned   The word is not written.
 word
