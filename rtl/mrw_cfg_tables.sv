@@ -376,9 +376,9 @@ module mrw_cfg_tables
   logic scrub_dflt_single;
   logic scrub_dflt_double;
 
-  assign touch_pos[0] = scrub_pos_q;
-  assign touch_pos[1] = scrub_s1_pos_q;
-  assign touch_pos[2] = scrub_s2_pos_q;
+  assign touch_pos[0]      = scrub_pos_q;
+  assign touch_pos[1]      = scrub_s1_pos_q;
+  assign touch_pos[2]      = scrub_s2_pos_q;
 
   assign scrub_write       = scrub_s2_valid_q && !scrub_s2_drop_q;
   assign scrub_landed      = scrub_write && !touched[2];
@@ -440,6 +440,13 @@ module mrw_cfg_tables
   // the safe state. The repair ignores CTRL.LOCK.
   logic     [NUM_FSP-1:0][NUM_KINDS-1:0] dflt_load;
   trim_cw_t [NUM_FSP-1:0][NUM_KINDS-1:0] dflt_next;
+  logic                                  scrub_dflt_write;
+  logic     [  FSP_W-1:0]                scrub_fsp;
+  logic     [ KIND_W-1:0]                scrub_kind;
+
+  assign scrub_dflt_write = scrub_write && scrub_s2_pos_q.in_dflt;
+  assign scrub_fsp        = scrub_s2_pos_q.fsp;
+  assign scrub_kind       = scrub_s2_pos_q.kind;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FSP; f++) begin
@@ -447,10 +454,9 @@ module mrw_cfg_tables
         logic apb_hit;
         logic row_hit;
         logic scrub_hit;
-        apb_hit         = (32'(regs_tbl_fsp) == f) && (32'(regs_tbl_index) == k);
-        scrub_hit       = scrub_write && scrub_s2_pos_q.in_dflt
-                          && (32'(scrub_s2_pos_q.fsp) == f) && (32'(scrub_s2_pos_q.kind) == k);
-        row_hit         = (32'(dfi_regs_active_fsp) == f);
+        apb_hit = (32'(regs_tbl_fsp) == f) && (32'(regs_tbl_index) == k);
+        scrub_hit = scrub_dflt_write && (32'(scrub_fsp) == f) && (32'(scrub_kind) == k);
+        row_hit = (32'(dfi_regs_active_fsp) == f);
         dflt_load[f][k] = 1'b0;
         dflt_next[f][k] = apb_write_cw;
         if (apb_dflt_write && apb_hit) begin
