@@ -158,6 +158,16 @@ or says that none does yet.
      - The closing pass re-centres the gate one UI either side, so for a window up to 2T wide the far edge leaves the scan as soon as the gate drifts, and the gate keeps up to 11 taps of the drift during training.
      - The closing re-centre, in training and restore, scans two UI either side.
      - ``drift_residual`` (gate at ``dfi_init_complete`` from 11.5 to 3.5 taps at NUM_CH 4), ``train_restore`` with ``+DRIFT=1``
+   * - DR-29
+     - high
+     - A stale response that arrives after the give-up is taken as the response of the next command of its channel, so a probe result lands on the wrong probe and trains a wrong word.
+     - The port's latency bound is ``STEP_LIMIT``. A given-up channel drains: every beat is consumed with ``RSP_ERR`` and its commands wait until it has been quiet for ``STEP_LIMIT`` cycles.
+     - ``rsp_late`` (late beats at the bound minus one, the bound and the bound plus one after a give-up, each followed by a training of that channel against the reference model), ``rsp_late_next_job``; neither is in a test list yet
+   * - DR-30
+     - high
+     - After an upset of one response-filter copy the copies stay apart until traffic, so a fault clear latches the fault again, and an owed count on a quiet channel needs a block reset.
+     - A clear that meets a lockstep difference drains every channel, resets both filter copies two cycles apart and only then clears the fault.
+     - ``fault_filter_a``, ``fault_filter_b`` extended to clear after every upset and retrain every channel against the reference model, with no block reset; not yet in this form
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free

@@ -133,39 +133,90 @@ command that a step-limit stop leaves on offer, are owed a stale response
 at once, because no engine waits for it. Stale responses are consumed and
 discarded, so no engine sees them.
 
-A response is judged by its first beat, and its later beats follow that
-judgement. It is stale while its channel has a stale response, it goes to
-the engines while the channel is owed a response, and otherwise it is
-dropped and sets ``IRQ_STATUS.RSP_ERR``. A beat with ``cmd_rsp_ch`` at or
-above ``NUM_CH`` is always dropped in this way.
+Below, ``L`` is the ``STEP_LIMIT`` of the active set point, with 0 acting
+as 1. The port must keep this latency bound: while a channel has a command
+that is not fully answered, its next response beat arrives at most ``L``
+cycles after the later of the cycle in which its last command was taken and
+the cycle of its last beat. A channel that has had no beat and no command
+taken for ``L`` cycles therefore owes nothing. A beat that comes later
+breaks the bound.
 
-While a channel has a stale response, no command of that channel is
-offered, and such a command waits inside the block. A command that was
-already on offer when the responses of its channel turned stale stays on
+A response is judged by its first beat, and its later beats follow that
+judgement, unless its channel enters the drain (below) in the meantime:
+
+=============================================== ============================================
+Channel state at the beat                       Beat
+=============================================== ============================================
+draining                                        consumed, sets ``IRQ_STATUS.RSP_ERR``
+stale response left                             consumed
+owed a response                                 passed to the engines
+owed nothing, or ``cmd_rsp_ch`` at or above     dropped, sets ``IRQ_STATUS.RSP_ERR``
+``NUM_CH``
+=============================================== ============================================
+
+The rows are tried in order, and each row below the first applies to the
+first beat of a response.
+
+While a channel has a stale response or drains, no command of that channel
+is offered, and such a command waits inside the block. A command that was
+already on offer when its channel turned stale or began to drain stays on
 offer until it is taken, as the valid and ready rule requires. The time a
 command waits inside the block does not count towards the ``STEP_LIMIT``
-of a recovery command.
+of a recovery command. An engine command waits in the same way, and its
+wait counts towards the ``STEP_LIMIT`` of its step.
 
-If stale responses are left ``STEP_LIMIT`` cycles after a response last
-turned stale, the rest are given up: every stale count is cleared, and
-``TRAIN_STATUS.timeout`` is set with the lowest channel that still had one.
-The give-up sets no ``IRQ_STATUS`` bit and leaves the step bits and set point
-of ``TRAIN_STATUS`` as they are. When a job end writes ``TRAIN_STATUS`` in
-the same cycle, the timeout bit is set and the channel is the give-up's.
-For a stop in cycle ``t`` with no later stale response, a stale response
-must begin by cycle ``t + STEP_LIMIT - 1``. A ``STEP_LIMIT`` of 0 acts as 1.
-A beat that arrives after the give-up is judged by the counts as they are.
+Give-up. Let ``t`` be the last cycle in which a response turned stale. If
+stale responses are left in cycle ``g = t + L``, they are given up:
+every stale count is cleared, and ``TRAIN_STATUS.timeout`` is set with the
+lowest channel that still had one. The give-up sets no ``IRQ_STATUS`` bit
+and leaves the step bits and set point of ``TRAIN_STATUS`` as they are.
+When a job end writes ``TRAIN_STATUS`` in the same cycle, the timeout bit is
+set and the channel is the give-up's. A stale response must therefore begin
+by cycle ``g - 1``.
+
+Drain. Every channel that had a stale response in cycle ``g`` drains from
+cycle ``g`` on. Its owed count and any response in progress are forgotten,
+and a command of the channel taken while it drains is not counted. Let
+``e`` be the last cycle, from ``g`` on, in which a draining channel had a
+beat or had a command taken, or ``g`` itself if there was none. Every
+draining channel drains through cycle ``e + L`` and leaves the drain at its
+end, so draining channels leave together. From cycle ``e + L + 1`` its
+commands are offered again and its beats are judged by the counts, which
+are 0 until a command of the channel is taken. ``L`` is the value in cycle
+``e``. A give-up or a fault clear during a drain adds its channels and
+counts as such a cycle. Leaving the drain sets no status bit.
+
+For example, with no further traffic, a late beat in cycle ``g + L - 1`` or
+``g + L`` is consumed with ``RSP_ERR`` and keeps the channel draining
+through ``g + 2L - 1`` or ``g + 2L``, and a late beat in cycle ``g + L + 1``
+finds the drain over and the channel owed nothing, so it is dropped with
+``RSP_ERR``. Commands of the channel are offered again from cycle
+``e + L + 1``.
+
+The recovery commands that follow every stop wait for the drain like any
+command (see DFI handshake), so the handshake of a stop that leads to a
+give-up completes only after every channel has left the drain. The next job
+therefore finds no channel draining, unless a recovery command was left on
+offer by its own time-out.
+
+A beat that breaks the latency bound is never taken silently. During a
+drain it is consumed with ``RSP_ERR``. Once the channel has left the drain
+and owes nothing, it is dropped with ``RSP_ERR``. When a later command of
+its channel is owed, the block cannot tell it from that command's response
+and passes it on, the channel's responses are then one ahead of its
+commands, and ``RSP_ERR`` is set when the surplus response arrives with
+nothing owed or during a drain.
 
 A FIFO_WR is never left unfinished on the port. If the engines are stopped
 after its first beat was taken, the block offers the second beat, with zero
 data and ``cmd_req_last`` set, before any other command. A second beat that
 was already on offer stays on offer instead. Like any command, it waits
-while its channel has a stale response.
+while its channel has a stale response or drains.
 
-The owed and stale counts, the judgement of each response and the state of
-an open FIFO_WR are kept twice, once for each lockstep engine and each on
-that engine's own copy of the response stream. A difference between the
-two is a lockstep mismatch (see Safe state).
+The owed and stale counts, the drain, the judgement of each response and
+the state of an open FIFO_WR are kept twice, once for each lockstep engine
+and each on that engine's own copy of the response stream. A difference
+between the two is a lockstep mismatch (see Safe state).
 
 Beat layout. Bit ``dq * 8 + t`` of a beat is transfer ``t`` (0 to 7) of DQ
 ``dq`` of the channel, where ``dq = lane * 8 + bit``. In a two-beat burst,
@@ -1106,9 +1157,40 @@ decode:
 
 The block then holds: no training, tracking or window request. Every
 handshake while the fault is latched loads the target's defaults and
-completes. Writing 1 to ``COMMAND.FAULT_CLEAR`` clears the fault and resets
-both engines. A cause still present latches the fault again in the next
-cycles.
+completes.
+
+Fault clear. A write of 1 to ``COMMAND.FAULT_CLEAR`` acts in cycle ``w``,
+the cycle in which the write completes (``apb_pready`` high), and does
+nothing while the fault is not latched. While it is latched and the two
+lockstep copies of the owed responses (see Owed responses) agree in cycle
+``w``, the fault is cleared in cycle ``w``. ``fault`` and ``STATUS.FAULT``
+are low and ``FAULT_INFO`` is zero from cycle ``w + 1``, and both engines
+start from reset. A clear never needs a block reset.
+
+When the two copies disagree in cycle ``w``, the block brings them back to
+one state before it clears the fault. An upset of a copy's counts, drain,
+response flags or FIFO_WR state leaves the copies apart until then, while an
+upset of a register that the abort rewrites every cycle (listed in *Response
+filter*, section Limits) is gone by the time software clears. The steps are:
+
+1. Every channel drains from cycle ``w`` as after a give-up, with ``w`` as
+   the first cycle ``e`` of Owed responses. No ``TRAIN_STATUS`` bit is set.
+2. With ``d = e + L`` the last draining cycle, both copies are reset in
+   cycle ``r``, the first cycle from ``d + 3`` on in which
+   ``cmd_req_valid`` and ``cmd_rsp_valid`` are low and no FIFO_WR waits for
+   its second beat. Every count, drain and open FIFO_WR is then empty.
+3. The fault is cleared in cycle ``r + 5``, so ``fault`` falls in cycle
+   ``r + 6``.
+
+Until then the fault stays latched. ``fault``, ``STATUS.FAULT`` and
+``FAULT_INFO`` keep their values, the engines stay stopped, APB accesses
+complete as usual, and every beat in the drain sets ``IRQ_STATUS.RSP_ERR``.
+A handshake in this time is one under a latched fault, whose recovery
+commands wait while their channel drains. Further ``FAULT_CLEAR`` writes in
+this time are ignored. A cause present in the cycle the fault is cleared
+(``w`` or ``r + 5``) latches it again with that cause, and a cause between
+``w`` and ``r + 5`` changes nothing but the shadow repair. Training resumes
+with the first handshake that starts after ``fault`` has fallen.
 
 Ordering
 --------
@@ -1146,7 +1228,8 @@ Mirror writes and a bulk load or set-point    Every pending mirror write is drai
 change
 ``dfi_init_start`` and an open window         The window ends after the current one-cycle lane
                                               operation; the pending rest is dropped.
-FAULT_CLEAR and a new fault, same cycle       The fault stays latched with the new cause.
+FAULT_CLEAR and a new fault in the cycle the  The fault stays latched with the new cause.
+clear acts (see Safe state)
 Training write and a single-bit correction    The training write wins. A correction never changes
 of one active word, same cycle                a decoded value.
 Job end and a drain time-out, same cycle      ``TRAIN_STATUS`` takes the job's fields, and then the

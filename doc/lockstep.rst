@@ -16,8 +16,9 @@ Every engine input except the clock is packed into one vector and shifted
 through two reset flops, and engine B takes the second stage. The filter
 inputs from outside the wrapper (the raw response beats, ``cmd_req_ready``
 of the port, the offer after the recovery multiplexer and the recovery
-unit's hold flag) form a second vector with its own two reset flops, and
-filter B takes its second stage. Engine B's reset, also used by filter B,
+unit's hold flag) and the two resynchronisation pulses (see Fault clear)
+form a second vector with its own two reset flops, and filter B takes its
+second stage. Engine B's reset, also used by filter B,
 is the block reset passed through the reset synchronizer wrapper, so it
 asserts with the block reset and releases two clock edges later. Side B
 therefore sees, two cycles late, exactly the inputs and reset release that
@@ -50,8 +51,8 @@ Group Outputs
       ``filt_ls_signature``
 6     filter outputs: command valid, ready and hold, FIFO_WR finish request,
       its channel and open flag, the filtered beat's valid, channel and last
-      flag, ``filt_regs_rsp_err``, ``filt_regs_drain_timeout`` and
-      ``filt_regs_drain_ch``
+      flag, ``filt_regs_rsp_err``, ``filt_regs_drain_timeout``,
+      ``filt_regs_drain_ch`` and ``filt_ls_idle``
 ===== ====================================================================
 
 Each group's bitwise XOR is OR-reduced, so a difference in any number of
@@ -73,6 +74,43 @@ comparison is made in the third cycle after reset, when both delay lines
 hold values from after reset. ``ls_safe_mismatch`` can first rise in the
 fifth cycle after reset.
 
+Fault clear
+-----------
+
+The fault-clear pulse of the register file (``regs_ls_clear``) passes
+through the wrapper to the safe-state unit (``ls_safe_clear``). A pulse in
+a cycle with the fault latched (``safe_eng_abort`` high) and
+``ls_safe_mismatch`` high would only latch the fault again, because the
+filters disagree and nothing but traffic would bring them together. The
+wrapper keeps such a pulse and resynchronises the filters instead:
+
+===== ========================= ===============================================================
+State Leaves when               Action
+===== ========================= ===============================================================
+IDLE  clear as above (cycle w)  ``ls_filt_drain_all`` to filter A in cycle w, to filter B in
+                                w + 2
+DRAIN both ``filt_ls_idle``     ``ls_filt_clear`` to filter A in cycle r, to filter B in r + 2
+      high, no offer on the
+      port and no beat (r)
+FLUSH five cycles after r       ``ls_safe_clear`` in cycle r + 5
+===== ========================= ===============================================================
+
+Any other clear pulse passes straight through in its own cycle, and a pulse
+outside IDLE is dropped. Filter B is idle only after its own drain, two
+cycles after filter A's, so r is at least three cycles after filter A's
+last draining cycle. Requiring both copies to be idle lets either copy's
+drain hold the reset back, so an upset that shortens one drain is covered
+by the other. The reset waits for a cycle with no offer and no beat so that
+nothing in flight is counted by one copy before its reset and by the other
+after it.
+
+Filter B is reset two cycles after filter A on inputs two cycles late, so
+the copies hold the same state from then on. The comparison of cycle
+r + 2 still sees filter A's outputs from before its reset, and its result
+reaches ``ls_safe_mismatch`` in cycle r + 4. The clear in cycle r + 5 is
+therefore the first that the comparator cannot undo. The engines are held
+in reset by the abort throughout and need nothing.
+
 Decisions not fixed by the specification
 ----------------------------------------
 
@@ -81,6 +119,13 @@ Decisions not fixed by the specification
 * The comparator has two register stages, so the detection latency from the
   first differing output is four cycles, as counted in the safe-state
   unit's design note.
+* The resynchronisation state and its counter are kept once, outside the
+  two sides, and are in no signature. An upset there can delay the clear,
+  reset the filters early or clear the fault while the filters still
+  disagree, which latches it again through the comparator.
+* A clear is resynchronised only when ``ls_safe_mismatch`` is high in its
+  cycle. An engine upset is gone once the abort holds both engines in
+  reset, so it keeps the immediate clear.
 * The filter is duplicated rather than protected by a code on its counts,
   because a copy also checks the hold, consume and finish decisions made
   from the counts, and the filter is small next to an engine.

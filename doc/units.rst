@@ -22,8 +22,8 @@ Module               Holds
 ``mrw_dfi_ctrl``     DFI handshake, job selection, update windows
 ``mrw_safe_state``   fault latch, cause capture, freeze, default load
 ``mrw_recovery``     training-mode exits and default Vref MRWs after an abort, FIFO_WR finish offer
-``mrw_rsp_filter``   owed and stale counts, stale drain, command hold, open FIFO_WR, one a side
-``mrw_lockstep``     engines A and B, response filters A and B, delay lines, comparator
+``mrw_rsp_filter``   owed and stale counts, give-up and drain, command hold, open FIFO_WR, one a side
+``mrw_lockstep``     engines A and B, response filters A and B, delay lines, comparator, clear resync
 ``mrw_train_engine`` one training engine
 ``mrw_train_seq``    micro-sequencer
 ``mrw_ucode_pkg``    micro-instruction format and program ROM
@@ -62,7 +62,10 @@ Engine boundary
 
 ``mrw_lockstep`` delays every engine and filter input by two cycles for
 side B and compares side A's outputs, delayed two cycles, with side B's
-(see *Lockstep wrapper*). The engine ports are:
+(see *Lockstep wrapper*). It also takes the fault-clear pulse of the
+register file (``regs_ls_clear``) and passes it to the safe-state unit
+(``ls_safe_clear``), at once or after resynchronising the two filters. The
+engine ports are:
 
 ========================= === ============== ==============================================
 Port                      Dir Type           Meaning
@@ -413,8 +416,11 @@ Port                        Dir Type           Meaning
 ``filt_eng_rsp_ch``         out [1:0]
 ``filt_eng_rsp_last``       out logic
 ``filt_eng_rsp_data``       out [BEAT_W-1:0]
-``filt_regs_rsp_err``       out logic          pulse, a beat owed nothing was dropped
-``filt_regs_drain_timeout`` out logic          pulse, stale responses were given up
+``filt_regs_rsp_err``       out logic          pulse, a beat was dropped or drained
+``filt_regs_drain_timeout`` out logic          pulse, stale responses were given up, drain begins
 ``filt_regs_drain_ch``      out [1:0]          lowest channel given up, with the pulse
+``ls_filt_drain_all``       in  logic          pulse, every channel enters the drain
+``ls_filt_clear``           in  logic          pulse, every filter flop back to its reset value
+``filt_ls_idle``            out logic          no drain, no stale count, no FIFO_WR waiting for beat 1
 ``filt_ls_signature``       out [63:0]         XOR fold of every filter state flop
 =========================== === ============== ==================================================
