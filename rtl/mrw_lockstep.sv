@@ -67,7 +67,9 @@ module mrw_lockstep
     output logic            filt_regs_drain_timeout,
     output logic [CH_W-1:0] filt_regs_drain_ch,
 
-    // COMPARATOR
+    // SAFE STATE
+    input  logic regs_ls_clear,
+    output logic ls_safe_clear,
     output logic ls_safe_mismatch
 );
 
@@ -96,6 +98,8 @@ module mrw_lockstep
     logic [CH_W-1:0]   rsp_ch;
     logic              rsp_last;
     logic [BEAT_W-1:0] rsp_data;
+    logic              drain_all;
+    logic              clear;
   } filter_in_t;
 
   typedef struct packed {
@@ -154,6 +158,7 @@ module mrw_lockstep
     logic            rsp_err;
     logic            drain_timeout;
     logic [CH_W-1:0] drain_ch;
+    logic            idle;
   } filter_out_t;
 
   typedef struct packed {
@@ -168,6 +173,15 @@ module mrw_lockstep
   localparam int unsigned NUM_GROUPS = 6;
   localparam int unsigned PRIME_W = 2;
   localparam logic [PRIME_W-1:0] PRIME_CYCLES = 2'd2;  // delay-line depth
+  localparam int unsigned FLUSH_W = 3;
+  // B's clear two cycles late, then the comparator's two register stages
+  localparam logic [FLUSH_W-1:0] FLUSH_CYCLES = 3'd5;
+
+  typedef enum logic [1:0] {
+    RESYNC_IDLE  = 2'd0,
+    RESYNC_DRAIN = 2'd1,
+    RESYNC_FLUSH = 2'd2
+  } resync_e;
 
   // ENGINE B RESET, TWO CYCLES LATE
   logic rst_n_engine_b;
@@ -207,6 +221,70 @@ module mrw_lockstep
     end
   end
 
+  // FAULT CLEAR RESYNC
+  // A clear that meets a lockstep difference under the fault would only
+  // latch it again. It is kept back while every channel drains, both
+  // filters are reset two cycles apart, and the comparator has flushed.
+  filter_out_t               filter_out_a;
+  filter_out_t               filter_out_b;
+  logic                      mismatch_q;
+  resync_e                   resync_state_q;
+  resync_e                   resync_state_d;
+  logic        [FLUSH_W-1:0] flush_count_q;
+  logic        [FLUSH_W-1:0] flush_count_d;
+  logic                      resync_drain_all;
+  logic                      resync_clear;
+  logic                      resync_release;
+  logic                      port_quiet;
+
+  assign port_quiet = !filter_out_a.cmd_valid && !cmd_rsp_valid;
+  assign resync_drain_all = (resync_state_q == RESYNC_IDLE) && regs_ls_clear && safe_eng_abort &&
+      mismatch_q;
+  assign resync_clear     = (resync_state_q == RESYNC_DRAIN) && filter_out_a.idle &&
+      filter_out_b.idle && port_quiet;
+  assign resync_release = (resync_state_q == RESYNC_FLUSH) && (flush_count_q == FLUSH_CYCLES);
+
+  always_comb begin
+    resync_state_d = resync_state_q;
+    flush_count_d  = '0;
+    unique case (resync_state_q)
+      RESYNC_IDLE: begin
+        if (resync_drain_all) begin
+          resync_state_d = RESYNC_DRAIN;
+        end
+      end
+      RESYNC_DRAIN: begin
+        if (resync_clear) begin
+          resync_state_d = RESYNC_FLUSH;
+          flush_count_d  = FLUSH_W'(1);
+        end
+      end
+      RESYNC_FLUSH: begin
+        flush_count_d = flush_count_q + FLUSH_W'(1);
+        if (resync_release) begin
+          resync_state_d = RESYNC_IDLE;
+          flush_count_d  = '0;
+        end
+      end
+      default: begin
+        resync_state_d = RESYNC_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync_state_q <= RESYNC_IDLE;
+      flush_count_q  <= '0;
+    end else begin
+      resync_state_q <= resync_state_d;
+      flush_count_q  <= flush_count_d;
+    end
+  end
+
+  assign ls_safe_clear = resync_release ||
+      ((resync_state_q == RESYNC_IDLE) && regs_ls_clear && !resync_drain_all);
+
   // filter inputs from outside the wrapper
   filter_in_t filter_in_a;
   filter_in_t filter_in_d1_q;
@@ -222,7 +300,9 @@ module mrw_lockstep
           rsp_valid: cmd_rsp_valid,
           rsp_ch: cmd_rsp_ch,
           rsp_last: cmd_rsp_last,
-          rsp_data: cmd_rsp_data
+          rsp_data: cmd_rsp_data,
+          drain_all: resync_drain_all,
+          clear: resync_clear
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,10 +406,8 @@ module mrw_lockstep
   // RESPONSE FILTERS
   // Each side has its own filter, so an upset in the counts reaches one
   // engine only and shows at the comparator.
-  filter_out_t        filter_out_a;
-  filter_out_t        filter_out_b;
-  logic        [63:0] filter_signature_a;
-  logic        [63:0] filter_signature_b;
+  logic [63:0] filter_signature_a;
+  logic [63:0] filter_signature_b;
 
   mrw_rsp_filter #(
       .NUM_CH      (NUM_CH),
@@ -365,6 +443,9 @@ module mrw_lockstep
       .filt_regs_rsp_err      (filter_out_a.rsp_err),
       .filt_regs_drain_timeout(filter_out_a.drain_timeout),
       .filt_regs_drain_ch     (filter_out_a.drain_ch),
+      .ls_filt_drain_all      (filter_in_a.drain_all),
+      .ls_filt_clear          (filter_in_a.clear),
+      .filt_ls_idle           (filter_out_a.idle),
       .filt_ls_signature      (filter_signature_a)
   );
 
@@ -402,6 +483,9 @@ module mrw_lockstep
       .filt_regs_rsp_err      (filter_out_b.rsp_err),
       .filt_regs_drain_timeout(filter_out_b.drain_timeout),
       .filt_regs_drain_ch     (filter_out_b.drain_ch),
+      .ls_filt_drain_all      (filter_in_d2_q.drain_all),
+      .ls_filt_clear          (filter_in_d2_q.clear),
+      .filt_ls_idle           (filter_out_b.idle),
       .filt_ls_signature      (filter_signature_b)
   );
 
@@ -466,7 +550,6 @@ module mrw_lockstep
   side_out_t                  side_diff;
   logic      [NUM_GROUPS-1:0] group_diff;
   logic      [NUM_GROUPS-1:0] group_diff_q;
-  logic                       mismatch_q;
 
   assign side_diff = side_out_a_d2_q ^ side_out_b;
 

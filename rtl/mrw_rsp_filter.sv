@@ -1,4 +1,4 @@
-// Owed-response counters, stale-response drain, command hold and FIFO_WR finish of one lockstep side.
+// Owed-response counters, stale give-up and channel drain, command hold and FIFO_WR finish of one lockstep side.
 module mrw_rsp_filter
   import mrw_pkg::*;
 #(
@@ -49,7 +49,10 @@ module mrw_rsp_filter
     output logic            filt_regs_drain_timeout,
     output logic [CH_W-1:0] filt_regs_drain_ch,
 
-    // COMPARATOR
+    // LOCKSTEP WRAPPER
+    input  logic             ls_filt_drain_all,  // every channel enters the drain
+    input  logic             ls_filt_clear,      // every flop back to its reset value
+    output logic             filt_ls_idle,
     output logic [SIG_W-1:0] filt_ls_signature
 );
 
@@ -84,6 +87,8 @@ module mrw_rsp_filter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
+    end else if (ls_filt_clear) begin
+      abort_q <= 1'b0;
     end else begin
       abort_q <= safe_eng_abort;
     end
@@ -97,25 +102,26 @@ module mrw_rsp_filter
   // COMMAND HOLD
   // ---------------------------------------------------------------------
   // A command is held back only before it reaches the port. An offer that
-  // is already on the port when responses turn stale stays there, so the
-  // valid-ready rule holds.
+  // is already on the port when responses turn stale or a drain begins
+  // stays there, so the valid-ready rule holds.
   logic [NUM_CH-1:0] stale_nz;
+  logic [NUM_CH-1:0] drain_now;  // draining this cycle, entry included
   logic              offer_on_port_q;
   logic              block;
   logic              take;
 
-  logic              offer_stale;
+  logic              offer_held;
 
   always_comb begin
-    offer_stale = 1'b0;
+    offer_held = 1'b0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (32'(mux_filt_cmd_ch) == ch) begin
-        offer_stale = stale_nz[ch];
+        offer_held = stale_nz[ch] || drain_now[ch];
       end
     end
   end
 
-  assign block              = offer_stale && !offer_on_port_q;
+  assign block              = offer_held && !offer_on_port_q;
   assign filt_cmd_valid     = mux_filt_cmd_valid && !block;
   assign filt_rec_cmd_ready = cmd_req_ready && !block;
   assign filt_rec_block     = mux_filt_cmd_valid && block;
@@ -123,6 +129,8 @@ module mrw_rsp_filter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      offer_on_port_q <= 1'b0;
+    end else if (ls_filt_clear) begin
       offer_on_port_q <= 1'b0;
     end else begin
       offer_on_port_q <= filt_cmd_valid && !cmd_req_ready;
@@ -147,6 +155,8 @@ module mrw_rsp_filter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       after_stop_q <= 1'b0;
+    end else if (ls_filt_clear) begin
+      after_stop_q <= 1'b0;
     end else begin
       after_stop_q <= after_stop_d;
     end
@@ -166,6 +176,7 @@ module mrw_rsp_filter
   logic      [NUM_CH-1:0] stale_add;  // a response turned stale this cycle
   logic                   beat_pass;
   logic                   beat_drop;
+  logic                   beat_drain;
   logic                   drain_expire;
 
   always_comb begin
@@ -174,10 +185,11 @@ module mrw_rsp_filter
     in_rsp_d  = in_rsp_q;
     kind_d    = kind_q;
     stale_add = '0;
-    beat_pass = 1'b0;
-    beat_drop = (32'(cmd_rsp_ch) >= NUM_CH);  // no such channel
+    beat_pass  = 1'b0;
+    beat_drain = 1'b0;
+    beat_drop  = (32'(cmd_rsp_ch) >= NUM_CH);  // no such channel
 
-    // drain given up: the rest of the stale responses are forgotten
+    // stale responses given up, their channels drain below
     if (drain_expire) begin
       stale_d = '0;
     end
@@ -227,6 +239,20 @@ module mrw_rsp_filter
         end
       end
 
+      // A draining channel owes nothing and judges nothing. Its beats are
+      // consumed and reported, and a command taken from the port is not counted.
+      if (drain_now[ch]) begin
+        live_d[ch]    = '0;
+        stale_d[ch]   = '0;
+        in_rsp_d[ch]  = 1'b0;
+        stale_add[ch] = 1'b0;
+        if (cmd_rsp_valid && 32'(cmd_rsp_ch) == ch) begin
+          beat_pass  = 1'b0;
+          beat_drop  = 1'b0;
+          beat_drain = 1'b1;
+        end
+      end
+
       // unused judgement back to its reset value
       if (!in_rsp_d[ch]) begin
         kind_d[ch] = RSP_PASS;
@@ -236,6 +262,11 @@ module mrw_rsp_filter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      live_q   <= '0;
+      stale_q  <= '0;
+      in_rsp_q <= '0;
+      kind_q   <= {NUM_CH{RSP_PASS}};
+    end else if (ls_filt_clear) begin
       live_q   <= '0;
       stale_q  <= '0;
       in_rsp_q <= '0;
@@ -255,28 +286,28 @@ module mrw_rsp_filter
   end
 
   // ---------------------------------------------------------------------
-  // DRAIN TIMER
+  // GIVE-UP TIMER
   // ---------------------------------------------------------------------
   // Reloaded whenever a response turns stale, so every stale response gets
   // the full STEP_LIMIT. A zero limit counts as one cycle.
   logic [LIMIT_W-1:0] drain_left_q;
   logic [LIMIT_W-1:0] drain_left_d;
   logic [LIMIT_W-1:0] limit;
-  logic               draining;
+  logic               stale_any;
   logic [   CH_W-1:0] drain_ch;
 
   assign limit = (regs_filt_step_limit == '0) ? LIMIT_W'(1) : regs_filt_step_limit;
-  assign draining = |stale_nz;
+  assign stale_any = |stale_nz;
   // A count that turned stale without a reload (only an upset does that)
   // finds the timer at 0 and is given up at once instead of holding its
   // channel for ever.
-  assign drain_expire = draining && (drain_left_q <= LIMIT_W'(1));
+  assign drain_expire = stale_any && (drain_left_q <= LIMIT_W'(1));
 
   always_comb begin
     drain_left_d = drain_left_q;
     if (|stale_add) begin
       drain_left_d = limit;
-    end else if (!draining) begin
+    end else if (!stale_any) begin
       drain_left_d = '0;
     end else if (drain_left_q != '0) begin
       drain_left_d = drain_left_q - LIMIT_W'(1);
@@ -286,8 +317,65 @@ module mrw_rsp_filter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_left_q <= '0;
+    end else if (ls_filt_clear) begin
+      drain_left_q <= '0;
     end else begin
       drain_left_q <= drain_left_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // CHANNEL DRAIN
+  // ---------------------------------------------------------------------
+  // A given-up channel drains until it has been quiet for STEP_LIMIT
+  // cycles, the latency bound of the port, so a late response is never
+  // taken for a later command. One quiet counter serves every draining
+  // channel, and any beat or taken command of one of them reloads it.
+  logic [ NUM_CH-1:0] drain_q;
+  logic [ NUM_CH-1:0] drain_d;
+  logic [ NUM_CH-1:0] drain_enter;
+  logic [ NUM_CH-1:0] drain_busy;
+  logic [LIMIT_W-1:0] quiet_left_q;
+  logic [LIMIT_W-1:0] quiet_left_d;
+  logic               drain_event;
+  logic               drain_leave;
+
+  assign drain_enter = ls_filt_drain_all ? '1 : (drain_expire ? stale_nz : '0);
+  assign drain_now   = drain_q | drain_enter;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      drain_busy[ch] = drain_now[ch] &&
+          ((cmd_rsp_valid && 32'(cmd_rsp_ch) == ch) || (take && 32'(mux_filt_cmd_ch) == ch));
+    end
+  end
+
+  assign drain_event = |drain_enter || |drain_busy;
+  // A drain found with the counter at 0 (only an upset does that) ends at once.
+  assign drain_leave = |drain_q && !drain_event && (quiet_left_q <= LIMIT_W'(1));
+
+  always_comb begin
+    quiet_left_d = quiet_left_q;
+    drain_d      = drain_leave ? '0 : drain_now;
+    if (drain_event) begin
+      quiet_left_d = limit;
+    end else if (drain_q == '0) begin
+      quiet_left_d = '0;
+    end else if (quiet_left_q != '0) begin
+      quiet_left_d = quiet_left_q - LIMIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q      <= '0;
+      quiet_left_q <= '0;
+    end else if (ls_filt_clear) begin
+      drain_q      <= '0;
+      quiet_left_q <= '0;
+    end else begin
+      drain_q      <= drain_d;
+      quiet_left_q <= quiet_left_d;
     end
   end
 
@@ -320,9 +408,13 @@ module mrw_rsp_filter
       rsp_valid_q     <= 1'b0;
       rsp_err_q       <= 1'b0;
       drain_timeout_q <= 1'b0;
+    end else if (ls_filt_clear) begin
+      rsp_valid_q     <= 1'b0;
+      rsp_err_q       <= 1'b0;
+      drain_timeout_q <= 1'b0;
     end else begin
       rsp_valid_q     <= rsp_we;
-      rsp_err_q       <= cmd_rsp_valid && beat_drop;
+      rsp_err_q       <= cmd_rsp_valid && (beat_drop || beat_drain);
       drain_timeout_q <= drain_expire;
     end
   end
@@ -330,6 +422,10 @@ module mrw_rsp_filter
   // Nothing passes during an abort, so the beat register is cleared then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rsp_ch_q   <= '0;
+      rsp_last_q <= 1'b0;
+      rsp_data_q <= '0;
+    end else if (ls_filt_clear) begin
       rsp_ch_q   <= '0;
       rsp_last_q <= 1'b0;
       rsp_data_q <= '0;
@@ -342,6 +438,8 @@ module mrw_rsp_filter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drain_ch_q <= '0;
+    end else if (ls_filt_clear) begin
       drain_ch_q <= '0;
     end else begin
       drain_ch_q <= drain_expire ? drain_ch : '0;
@@ -444,6 +542,12 @@ module mrw_rsp_filter
       stop_armed_q  <= 1'b0;
       fin_valid_q   <= 1'b0;
       finish_twin_q <= '0;
+    end else if (ls_filt_clear) begin
+      fifo_open_q   <= 1'b0;
+      fifo_ch_q     <= '0;
+      stop_armed_q  <= 1'b0;
+      fin_valid_q   <= 1'b0;
+      finish_twin_q <= '0;
     end else begin
       fifo_open_q   <= finish_d.open;
       fifo_ch_q     <= finish_d.ch;
@@ -458,7 +562,7 @@ module mrw_rsp_filter
   // ---------------------------------------------------------------------
   // XOR fold of every flop, so a single upset always changes the signature.
   localparam int unsigned KIND_W = $bits(rsp_kind_e);
-  localparam int unsigned STATE_W = 3 + NUM_CH * (2 * OWED_W + 1 + KIND_W) + LIMIT_W +
+  localparam int unsigned STATE_W = 3 + NUM_CH * (2 * OWED_W + 2 + KIND_W) + 2 * LIMIT_W +
       (4 + 2 * CH_W + BEAT_W) + 2 * (3 + CH_W);
   localparam int unsigned SIG_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
@@ -475,6 +579,8 @@ module mrw_rsp_filter
     in_rsp_q,
     kind_q,
     drain_left_q,
+    drain_q,
+    quiet_left_q,
     rsp_valid_q,
     rsp_ch_q,
     rsp_last_q,
@@ -504,6 +610,7 @@ module mrw_rsp_filter
   assign filt_rec_fin_valid      = finish_agree && fin_valid_q;
   assign filt_rec_fin_ch         = fifo_ch_q;
   assign filt_rec_fin_open       = finish_agree && stop_armed_q && fifo_open_q;
+  assign filt_ls_idle            = (drain_now == '0) && !stale_any && !filt_rec_fin_open;
   assign filt_eng_rsp_valid      = rsp_valid_q;
   assign filt_eng_rsp_ch         = rsp_ch_q;
   assign filt_eng_rsp_last       = rsp_last_q;

@@ -180,6 +180,7 @@ module mrw_top
   logic                                    safe_regs_fault_set;
   fault_info_t                             safe_regs_fault_info;
   logic                                    regs_safe_clear;
+  logic                                    ls_safe_clear;
   ue_report_t                              regs_safe_mrt_ue;
   ue_report_t                              regs_safe_dflt_ue;
   logic                                    regs_irq;
@@ -451,7 +452,7 @@ module mrw_top
       .drv_safe_dflt_ue    (drv_safe_dflt_ue),
       .regs_safe_mrt_ue    (regs_safe_mrt_ue),
       .regs_safe_dflt_ue   (regs_safe_dflt_ue),
-      .regs_safe_clear     (regs_safe_clear),
+      .regs_safe_clear     (ls_safe_clear),
       .dfi_safe_active_fsp (dfi_safe_active_fsp),
       .safe_fault          (safe_fault),
       .safe_drv_freeze     (safe_drv_freeze),
@@ -521,6 +522,8 @@ module mrw_top
       .filt_regs_rsp_err      (filt_regs_rsp_err),
       .filt_regs_drain_timeout(filt_regs_drain_timeout),
       .filt_regs_drain_ch     (filt_regs_drain_ch),
+      .regs_ls_clear          (regs_safe_clear),
+      .ls_safe_clear          (ls_safe_clear),
       .ls_safe_mismatch       (ls_safe_mismatch)
   );
 

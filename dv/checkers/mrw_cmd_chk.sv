@@ -19,17 +19,19 @@ module mrw_cmd_chk
     input logic [BEAT_W-1:0] cmd_req_data,
 
     // RESPONSES AND STOPS
-    input logic               cmd_rsp_valid,
-    input logic        [ 1:0] cmd_rsp_ch,
-    input logic               cmd_rsp_last,
-    input logic               safe_fault,
-    input logic               mux_cmd_valid,       // offer before the filter's hold
-    input logic               filt_eng_rsp_valid,
-    input logic               filt_regs_rsp_err,
-    input logic               eng_dfi_job_done,
-    input job_status_e        eng_dfi_job_status,
-    input logic        [23:0] step_limit,
-    input logic               fault_injected       // a test upset a flop, the lockstep checker's bit
+    input logic cmd_rsp_valid,
+    input logic [1:0] cmd_rsp_ch,
+    input logic cmd_rsp_last,
+    input logic safe_fault,
+    input logic mux_cmd_valid,  // offer before the filter's hold
+    input logic filt_eng_rsp_valid,
+    input logic filt_regs_rsp_err,
+    input logic eng_dfi_job_done,
+    input job_status_e eng_dfi_job_status,
+    input logic [23:0] step_limit,
+    input logic drain_all,  // the wrapper drains every channel of filter A
+    input logic filter_clear,  // the wrapper resets filter A
+    input logic fault_injected  // a test upset a flop, the lockstep checker's bit
 );
 
   logic [BEAT_W+22:0] payload;
@@ -108,7 +110,10 @@ module mrw_cmd_chk
   // the specification: a stop turns every owed response stale, a command
   // taken during an abort or left on offer by a step-limit stop is stale at
   // once, a response is judged by its first beat, and the stale counts are
-  // forgotten STEP_LIMIT cycles after a response last turned stale.
+  // forgotten STEP_LIMIT cycles after a response last turned stale. Their
+  // channels then drain: every beat is consumed and reported, no command is
+  // counted or newly offered, until STEP_LIMIT cycles pass with no beat or
+  // taken command on a draining channel.
   int                owed_q          [NUM_CH];
   int                stale_q         [NUM_CH];
   bit                in_rsp_q        [NUM_CH];
@@ -120,7 +125,11 @@ module mrw_cmd_chk
   bit                left_on_offer_q;
   bit                offer_seen_q;
   int                drain_left_q;
+  int                quiet_left_q;
   logic [NUM_CH-1:0] stale_now;
+  logic [NUM_CH-1:0] drain_q;
+  logic [NUM_CH-1:0] drain_now;
+  logic [NUM_CH-1:0] drain_enter;
 
   function automatic bit has_response(input logic [3:0] op);
     return op inside {4'(CMD_MRR), 4'(CMD_FIFO_RD), 4'(CMD_RDQ_CAL), 4'(CMD_CBT_PAT),
@@ -131,6 +140,14 @@ module mrw_cmd_chk
     for (int ch = 0; ch < NUM_CH; ch++) begin
       stale_now[ch] = stale_q[ch] != 0;
     end
+  end
+
+  // The give-up and the wrapper's drain request take effect in their own cycle.
+  always_comb begin
+    drain_enter = '0;
+    if (drain_left_q == 1) drain_enter = stale_now;
+    if (drain_all) drain_enter = '1;
+    drain_now = drain_q | drain_enter;
   end
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
@@ -150,12 +167,32 @@ module mrw_cmd_chk
       left_on_offer_q <= 0;
       offer_seen_q    <= 0;
       drain_left_q    <= 0;
+      quiet_left_q    <= 0;
+      drain_q         <= '0;
+    end else if (filter_clear) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        owed_q[ch]     <= 0;
+        stale_q[ch]    <= 0;
+        in_rsp_q[ch]   <= 0;
+        rsp_live_q[ch] <= 0;
+        rsp_drop_q[ch] <= 0;
+      end
+      beat_pass_q     <= 0;
+      beat_drop_q     <= 0;
+      abort_q         <= 0;
+      left_on_offer_q <= 0;
+      offer_seen_q    <= 0;
+      drain_left_q    <= 0;
+      quiet_left_q    <= 0;
+      drain_q         <= '0;
     end else begin
-      int owed [NUM_CH];
+      int owed[NUM_CH];
       int stale[NUM_CH];
-      owed  = owed_q;
+      bit drain_busy;
+      owed = owed_q;
+      drain_busy = 0;
       stale = stale_q;
-      stop  = (safe_fault && !abort_q) || (eng_dfi_job_done && eng_dfi_job_status == JOB_TIMEOUT);
+      stop = (safe_fault && !abort_q) || (eng_dfi_job_done && eng_dfi_job_status == JOB_TIMEOUT);
       added = 0;
       beat_pass_q <= 0;
       beat_drop_q <= cmd_rsp_valid && int'(cmd_rsp_ch) >= NUM_CH;
@@ -188,7 +225,21 @@ module mrw_cmd_chk
             else if (stale[ch] != 0) stale[ch]--;
           end
         end
-        if (take && int'(cmd_req_ch) == ch && has_response(cmd_req_op)) begin
+        if (drain_now[ch]) begin
+          // everything of a draining channel is forgotten and its beats reported
+          if ((cmd_rsp_valid && int'(cmd_rsp_ch) == ch) || (take && int'(cmd_req_ch) == ch)) begin
+            drain_busy = 1;
+          end
+          if (cmd_rsp_valid && int'(cmd_rsp_ch) == ch) begin
+            beat_pass_q <= 0;
+            beat_drop_q <= 1;
+          end
+          owed[ch]  = 0;
+          stale[ch] = 0;
+          in_rsp_q[ch]   <= 0;
+          rsp_live_q[ch] <= 0;
+          rsp_drop_q[ch] <= 0;
+        end else if (take && int'(cmd_req_ch) == ch && has_response(cmd_req_op)) begin
           if (stop || safe_fault || left_on_offer_q) begin
             stale[ch]++;
             added = 1;
@@ -196,6 +247,15 @@ module mrw_cmd_chk
             owed[ch]++;
           end
         end
+      end
+      if (drain_enter != '0 || drain_busy) begin
+        quiet_left_q <= (step_limit == 0) ? 1 : int'(step_limit);
+        drain_q      <= drain_now;
+      end else if (drain_q != '0 && quiet_left_q <= 1) begin
+        quiet_left_q <= 0;
+        drain_q      <= '0;
+      end else if (drain_q != '0) begin
+        quiet_left_q <= quiet_left_q - 1;
       end
       owed_q  <= owed;
       stale_q <= stale;
@@ -215,15 +275,18 @@ module mrw_cmd_chk
   assign model_off = !rst_n_sync || fault_injected;
 
   // An offer already on the port when its channel's responses turn stale
-  // stays there, so only a command offered afresh is checked.
-  a_no_take_while_stale :
+  // or a drain begins stays there, so only a command offered afresh is
+  // checked.
+  a_no_offer_while_held :
   assert property (@(posedge clk) disable iff (model_off)
-      take && !offer_seen_q && 32'(cmd_req_ch) < NUM_CH |-> !stale_now[cmd_req_ch])
+      cmd_req_valid && !offer_seen_q && 32'(cmd_req_ch) < NUM_CH |->
+      !stale_now[cmd_req_ch] && !drain_now[cmd_req_ch])
   else
     $error(
-        "command of channel %0d taken while it has %0d stale responses",
+        "command of channel %0d offered while it has %0d stale responses or drains (%0b)",
         cmd_req_ch,
-        stale_q[cmd_req_ch]
+        stale_q[cmd_req_ch],
+        drain_now[cmd_req_ch]
     );
 
   // The filter's counts are 4 bits wide
@@ -288,5 +351,7 @@ bind mrw_top mrw_cmd_chk #(
     .eng_dfi_job_done  (eng_dfi_job_done),
     .eng_dfi_job_status(eng_dfi_job_status),
     .step_limit        (regs_eng_cfg.step_limit),
+    .drain_all         (u_lockstep.resync_drain_all),
+    .filter_clear      (u_lockstep.resync_clear),
     .fault_injected    (u_lockstep_chk.fault_injected)
 );

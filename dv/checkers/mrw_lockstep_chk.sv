@@ -21,7 +21,12 @@ module mrw_lockstep_chk
     input ue_report_t regs_safe_mrt_ue,
     input ue_report_t regs_safe_dflt_ue,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       regs_safe_clear,
+    input logic       regs_ls_clear,       // FAULT_CLEAR written
+    input logic       ls_safe_clear,       // the clear the safe-state unit acts on
+    input logic       resync_clear,        // the wrapper resets filter A
+    input logic       resync_busy,         // the wrapper keeps a clear
+    input logic       cmd_req_valid,
+    input logic       cmd_rsp_valid,
 
     // SAFE STATE
     input logic                        safe_fault,
@@ -79,7 +84,7 @@ module mrw_lockstep_chk
   // ENTRY STEPS
   a_entry_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      cause_present && (!safe_fault || regs_safe_clear) |=>
+      cause_present && (!safe_fault || ls_safe_clear) |=>
       safe_fault && safe_drv_freeze && safe_drv_load_dflt && safe_regs_fault_set &&
       valid_clr_wide[active_fsp_q] && (safe_regs_fault_info.cause != CAUSE_NONE))
   else $error("safe-state entry steps missing in the cycle after the cause");
@@ -91,7 +96,7 @@ module mrw_lockstep_chk
 
   a_fault_held :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      safe_fault && !regs_safe_clear |=> safe_fault && $stable(
+      safe_fault && !ls_safe_clear |=> safe_fault && $stable(
       safe_regs_fault_info
   ))
   else $error("fault or FAULT_INFO changed while latched");
@@ -99,6 +104,29 @@ module mrw_lockstep_chk
   a_freeze_with_fault :
   assert property (@(posedge clk) disable iff (!rst_n_sync) safe_drv_freeze == safe_fault)
   else $error("freeze and fault disagree");
+
+  // FAULT CLEAR
+  // A clear that meets a comparator difference under the fault is kept
+  // until the filters are reset, and the clear that follows meets none.
+  a_clear_kept_on_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      regs_ls_clear && safe_fault && ls_safe_mismatch |-> !ls_safe_clear)
+  else $error("FAULT_CLEAR passed on while the comparator reports a difference");
+
+  a_clear_passed_through :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      regs_ls_clear && !resync_busy && !(safe_fault && ls_safe_mismatch) |-> ls_safe_clear)
+  else $error("FAULT_CLEAR not passed on although the filters agree");
+
+  a_resync_reset_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      resync_clear |-> safe_fault && !cmd_req_valid && !cmd_rsp_valid)
+  else $error("filters reset with the fault clear or with traffic on the port");
+
+  a_resync_release_clean :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      resync_clear |-> ##5 ls_safe_clear && !ls_safe_mismatch)
+  else $error("filters still disagree when the kept FAULT_CLEAR is passed on");
 
   // DEFAULTS ON THE TRIM BUS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,7 +157,7 @@ module mrw_lockstep_chk
   end
 
   a_defaults_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n_sync || regs_safe_clear) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n_sync || ls_safe_clear) $rose(
       safe_fault
   ) |-> ##[0:SAFE_BOUND] (channel_default == '1))
   else $error("trim bus not at defaults within the safe-state bound");
@@ -149,7 +177,12 @@ bind mrw_top mrw_lockstep_chk #(
     .drv_safe_dflt_ue    (drv_safe_dflt_ue),
     .regs_safe_mrt_ue    (regs_safe_mrt_ue),
     .regs_safe_dflt_ue   (regs_safe_dflt_ue),
-    .regs_safe_clear     (regs_safe_clear),
+    .regs_ls_clear       (regs_safe_clear),
+    .ls_safe_clear       (ls_safe_clear),
+    .resync_clear        (u_lockstep.resync_clear),
+    .resync_busy         (|u_lockstep.resync_state_q),
+    .cmd_req_valid       (cmd_req_valid),
+    .cmd_rsp_valid       (cmd_rsp_valid),
     .safe_fault          (safe_fault),
     .safe_drv_freeze     (safe_drv_freeze),
     .safe_drv_load_dflt  (safe_drv_load_dflt),
