@@ -1177,8 +1177,9 @@ filter*, section Limits) is gone by the time software clears. The steps are:
    the first cycle ``e`` of Owed responses. No ``TRAIN_STATUS`` bit is set.
 2. With ``d = e + L`` the last draining cycle, both copies are reset in
    cycle ``r``, the first cycle from ``d + 3`` on in which
-   ``cmd_req_valid`` and ``cmd_rsp_valid`` are low and no FIFO_WR waits for
-   its second beat. Every count, drain and open FIFO_WR is then empty.
+   ``cmd_req_valid`` and ``cmd_rsp_valid`` are low, no channel drains or has
+   a stale response, and no FIFO_WR waits for its second beat. Every count,
+   drain and open FIFO_WR is then empty.
 3. The fault is cleared in cycle ``r + 5``, so ``fault`` falls in cycle
    ``r + 6``.
 
