@@ -164,6 +164,14 @@ shows the fix, or says that none does yet.
      - The table scrubber selects one codeword out of the whole MR and default table, decodes it and writes the correction back in one cycle. ``make synth`` at the slow corner found the path 59.8 ps short, at 22 endpoints in the default table.
      - The step selects and registers the codeword, decodes it in the next cycle and writes back in the one after. The write-back is dropped, and not counted, when an APB write, another decoder's correction or a repair writes the word in those cycles.
      - ``make synth`` (no failing endpoint in the tables); ``table_scrub``, ``sbe_three``, ``sbe_on_write``, ``bad_default`` and ``reg_access`` on the new timing. No test drives a write into the cycles between the read and the write-back yet.
+     - A stale response that arrives after the give-up is taken as the response of the next command of its channel, so a probe result lands on the wrong probe and trains a wrong word.
+     - The port's latency bound is ``STEP_LIMIT``. A given-up channel drains: every beat is consumed with ``RSP_ERR`` and its commands wait until it has been quiet for ``STEP_LIMIT`` cycles.
+     - ``rsp_late`` (late beats at the bound minus one, the bound and the bound plus one after a give-up, each followed by a training of that channel against the reference model), ``rsp_late_next_job``; neither is in a test list yet
+   * - DR-30
+     - high
+     - After an upset of one response-filter copy the copies stay apart until traffic, so a fault clear latches the fault again, and an owed count on a quiet channel needs a block reset.
+     - A clear that meets a lockstep difference drains every channel, resets both filter copies two cycles apart and only then clears the fault.
+     - ``fault_filter_a``, ``fault_filter_b`` extended to clear after every upset and retrain every channel against the reference model, with no block reset; not yet in this form
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free
