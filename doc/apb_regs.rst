@@ -9,7 +9,8 @@ shadow-window accesses to the trim store. It is split into three modules:
 * ``mrw_apb_regs`` decodes and sequences APB transfers and holds the control
   and status registers;
 * ``mrw_fsp_regs`` holds both per-set-point blocks and builds the engine
-  configuration of the active set point;
+  configuration of the active set point (``OSC_CFG`` carries the
+  plausibility window in bits 14:0 and the gate wait in bits 31:16);
 * ``mrw_cfg_tables`` holds the two SECDED-protected tables with their
   encoder, decoders and scrubber.
 

@@ -6,8 +6,12 @@ runs two loops on the active set point between handshakes. Oscillator
 tracking asks the DFI unit for a phyupd window per channel, has the
 sequencer start and later read the DQS oscillator inside it, converts the
 count to a write DQ offset and applies whole-lane steps of at most four
-taps in the same window. The measurements of different channels overlap. Gate tracking counts the PHY's early and late gate samples and
-queues one-tap gate steps for any open window. The rules seen at the ports
+taps in the same window. The measurements of different channels overlap.
+Gate tracking counts the PHY's early and late gate samples, queues one-tap
+gate steps for any open window, and asks for a phyupd window of its own when
+a step has waited ``GATE_WAIT`` cycles. During a job it also follows the
+gate of every channel that the closing pass has re-centred, and applies its
+steps as training-time deltas. The rules seen at the ports
 are in *Morwong-PHY interface specification*, sections "Update windows" and
 "Drift tracking". This note covers how the unit implements them.
 
@@ -30,7 +34,7 @@ Port                      Dir Type              Meaning
 ``safe_eng_abort``        in  logic             returns every flop to its reset value
 ``dfi_eng_hs_busy``       in  logic             a handshake is in progress
 ``dfi_eng_win_grant``     in  [NUM_CH-1:0]      window open on the channel, this cycle
-``regs_eng_cfg``          in  fsp_cfg_t         enables, interval, runtime, K, window, TPHYUPD_RESP
+``regs_eng_cfg``          in  fsp_cfg_t         enables, interval, runtime, K, window, gate wait, TPHYUPD_RESP
 ``phy_gate_early``        in  [NUM_CH*L-1:0]    gate monitor pulses
 ``phy_gate_late``         in  [NUM_CH*L-1:0]
 ``drift_seq_osc_req``     out logic             run the oscillator job below on ``drift_seq_osc_ch``
@@ -40,9 +44,11 @@ Port                      Dir Type              Meaning
 ``seq_drift_osc_count``   in  [14:0]            count
 ``seq_drift_osc_base``    in  trim_data_t       OSC_BASE word of the channel
 ``seq_drift_osc_ofs``     in  trim_data_t [L]   WR_OFS word of every lane
+``seq_drift_track_valid`` in  logic             pulse, the closing pass hands a channel to gate tracking
+``seq_drift_track_ch``    in  [1:0]             that channel, with the pulse
 ``eng_drv_delta``         out trim_delta_t      lane operation, combinational from flops and grant
 ``eng_dfi_step_pending``  out [NUM_CH-1:0]      a gate or write step waits on the channel
-``eng_dfi_phyupd_req``    out [NUM_CH-1:0]      decoded from the channel phase flops
+``eng_dfi_phyupd_req``    out [NUM_CH-1:0]      a measurement in progress or the gate request flop
 ``drift_eng_osc_reject``  out logic             pulse, a count was rejected
 ``drift_eng_signature``   out [15:0]
 ========================= === ================= ===================================================
@@ -140,17 +146,21 @@ Give-up rule
 ~~~~~~~~~~~~
 
 The tracker cannot see the DFI unit's time-out. Instead each channel counts
-the cycles of its measurement in which its grant is low, restarting on
-every granted cycle, and gives up once that count reaches
-``max(TPHYUPD_RESP, 1) + 1`` in a cycle that is still closed. The DFI unit
-withdraws its request after ``max(TPHYUPD_RESP, 1)`` registered cycles
-without ``dfi_phyupd_ack``, and its count starts a cycle later and never
-restarts on a ctrlupd grant, so the DFI unit has always timed out and
-blocked the channel first. The channel then drops its request for at least
-one cycle, which unblocks it for its next due time. The count saturates at
-its limit and is checked in every phase. A give-up in ``CONVERT`` also
-returns the converter to idle, and no step is computed. A job of that
-channel is withdrawn, and the other channels go on.
+the cycles in which it holds a request (a measurement phase other than
+``IDLE``, or the gate request) and its grant is low, restarting on every
+granted cycle and on every cycle without a request, and gives up once that
+count reaches ``max(TPHYUPD_RESP, 1) + 1`` in a cycle that is still closed.
+The DFI unit withdraws its request after ``max(TPHYUPD_RESP, 1)`` registered
+cycles without ``dfi_phyupd_ack``, and its count starts a cycle later and
+never restarts on a ctrlupd grant, so the DFI unit has always timed out and
+blocked the channel first. The channel then drops its request, the
+measurement and the gate request together, for at least one cycle, which
+unblocks it for its next due time or its next gate request. The gate wait
+counter starts again from 0 in the cycle after a give-up. The count
+saturates at its limit and is checked in every phase. A give-up in
+``CONVERT`` also returns the converter to idle, and no step is computed. A
+job of that channel is withdrawn, and the other channels go on. Gate steps
+stay pending through a give-up.
 
 Lane operations
 ---------------
@@ -172,11 +182,39 @@ the WR_OFS words.
 Gate tracking
 -------------
 
-Gate tracking is unchanged from the first release. Each lane has a signed
-5-bit vote, a pending flag, the step direction and a 7-bit settle counter.
-The vote moves by late minus early samples, a step is queued at ±8, and
-the vote stays cleared from the request until 64 cycles after the step is
-applied.
+Each lane has a signed 5-bit vote, a pending flag, the step direction and a
+7-bit settle counter. The vote moves by late minus early samples, a step is
+queued at ±8, and the vote stays cleared from the request until 64 cycles
+after the step is applied.
+
+The loop runs per channel (``gate_run``). Outside a handshake it runs on
+every channel while ``GATE_TRACK_EN`` is set. During a handshake it runs on
+a channel whose ``tracked`` bit is set. The bit is set by
+``seq_drift_track_valid`` for ``seq_drift_track_ch``, which the closing pass
+issues with the instruction after the writeback of the channel's re-centred
+gate words, and it is cleared in every cycle without a handshake. The pulse
+comes in the cycle in which the last of those words is on the trim write
+port, so votes count from the next cycle. A channel whose bit is clear
+returns its lanes to the idle value at the start of every handshake, and a
+tracked channel keeps its votes and steps across the end of the handshake.
+
+During a job the DFI unit reports every channel's window as open
+(``dfi_eng_win_grant``) while training writes are allowed, so the pending
+gate steps of tracked channels go out as lane operations at once. Write
+steps and measurements do not run during a handshake, and untracked
+channels hold no gate step, so nothing else uses that grant.
+
+Gate request
+~~~~~~~~~~~~
+
+Each channel has a 16-bit wait counter and a request flop. The counter runs
+while the channel has a pending gate step on any lane, no handshake is in
+progress and the request is low, and it is cleared otherwise. The request is
+set at the clock edge at which the counter reaches ``max(GATE_WAIT, 1)``, and
+cleared one cycle after the channel's last gate step is applied, on a
+give-up, and whenever the loop stops on the channel. ``eng_dfi_phyupd_req``
+is the OR of the request and the measurement phase, so the DFI unit applies
+its own time-out, counter and block to both alike.
 
 ============================== ===== =============================================
 Local parameter                Value Use
@@ -243,6 +281,11 @@ Decisions not fixed by the specification
   read, the divide and the steps, so a measurement costs the controller one
   window of about ``OSC_RUNTIME`` plus 60 cycles plus the command round
   trips and any wait for the other channels' jobs.
-* Gate steps never ask for a window of their own. Without oscillator
-  tracking they wait for a ctrlupd window.
+* A gate request shares the channel's phyupd request with the
+  measurement, so a give-up ends both. Keeping them apart would need a
+  second request line per channel at the DFI.
+* During a job the grant of every channel follows the training-write
+  window of the DFI unit, and the tracker limits the steps to tracked
+  channels. The DFI unit does not know which channels the closing pass has
+  handed over.
 * Clearing ``TRACK_EN`` drops pending write steps, like a handshake does.

@@ -462,7 +462,7 @@ Name               Offset Fields                                             Res
 ``SCAN_CFG``       0x0    [7:0] SCAN_POINTS, [17:16] PATTERN                 0x00000020
 ``RD_VREF_CFG``    0x4    [6:0] START, [14:8] STEP, [19:16] POINTS           0x00060820
 ``WR_VREF_CFG``    0x8    [6:0] START, [14:8] STEP, [19:16] POINTS           0x00060810
-``OSC_CFG``        0xC    [14:0] WINDOW                                      0x00000100
+``OSC_CFG``        0xC    [14:0] WINDOW, [31:16] GATE_WAIT                   0x04000100
 ================== ====== ================================================== ================
 
 ``STEP_EN`` bit ``n`` enables training step ``n`` (table in Training).
@@ -473,7 +473,9 @@ last trim write of a probe and its first command. ``MIN_RUN`` is F and
 the CA, WL and per-bit scans. ``PATTERN`` selects the FIFO data: 0 PRBS7,
 1 PRBS15, 2 aggressor-victim; 3 acts as 0. A Vref grid register gives the
 coarse grid of a 2D step. ``WINDOW`` is the oscillator plausibility window
-in counts either side of the baseline.
+in counts either side of the baseline. ``GATE_WAIT`` is the number of cycles
+a gate step may wait for a window before gate tracking asks for one (see
+Gate tracking).
 
 Tables and windows
 ~~~~~~~~~~~~~~~~~~
@@ -578,10 +580,10 @@ the recovery commands follow it. If a command is not taken within
 skipped, ``TRAIN_STATUS.timeout`` is set and the handshake completes.
 
 Closing pass on restore. After the restore MRWs, a bulk-load handshake runs
-the closing pass of the training (a fine gate re-centre over a range that
-covers the drift since the set point was last active, then the oscillator
-correction), so traffic does not start with the drift accumulated while the
-set point was inactive.
+the closing pass of the training (a fine gate re-centre of every channel over
+a range that covers the drift since the set point was last active, then the
+oscillator correction of every channel), so traffic does not start with the
+drift accumulated while the set point was inactive.
 
 Restore routine. For each channel in ascending order: an MRW with the
 CA_VREF entry's address and ``{opcode[7], CA_VREF word[6:0]}``, then an MRW
@@ -598,6 +600,8 @@ Active trims change only:
 
 * by training writes, while a training or restore job runs (the restore job
   writes only in its closing pass);
+* by a gate step of a channel that the closing pass has handed to gate
+  tracking, while that job runs (see Gate tracking);
 * by a bulk or default load, inside a handshake;
 * by a drift or gate step, inside an open window of that channel;
 * by the default load at safe-state entry, at any time.
@@ -610,16 +614,18 @@ active set point is set. A window that is open in the cycle
 from the next one, so the lane operation of that cycle completes and the
 rest is dropped (see Drift tracking).
 
-``dfi_phyupd_req`` is raised only by oscillator tracking. Once raised it
-stays high until the tracker ends its request, until the window is no
-longer allowed, or until it has been high without ``dfi_phyupd_ack`` for
+``dfi_phyupd_req`` is raised only by drift tracking, for an oscillator
+measurement or for a gate request (see Gate tracking). Once raised it stays
+high until the tracker ends its request, until the window is no longer
+allowed, or until it has been high without ``dfi_phyupd_ack`` for
 ``max(TPHYUPD_RESP, 1)`` cycles. A cycle with ``dfi_phyupd_ack`` high
 restarts that count. On the time-out the request is withdrawn,
 ``PHYUPD_TIMEOUTS`` increments by one and ``IRQ_STATUS.PHYUPD_TIMEOUT`` is
 set. Time-outs of several channels in one cycle are counted one per cycle,
-so each adds one. The request of that channel is raised again only for its
-next measurement. A request withdrawn at a handshake or a fault sets
-nothing.
+so each adds one. The request of that channel is raised again only after the
+tracker has dropped it for at least one cycle, that is for its next
+measurement or its next gate request. A request withdrawn at a handshake or
+a fault sets nothing.
 
 ``dfi_ctrlupd_ack`` is raised only while that channel has a step pending,
 and is dropped after the step has been applied or after
@@ -661,14 +667,16 @@ handshakes. Oscillator tracking reads the DRAM's DQS oscillator and moves the
 write DQ delays of every lane by the change of the write DQS-to-DQ delay
 since the baseline. Gate tracking moves each lane's read gate by one tap
 when the PHY's gate monitor keeps reporting the burst early or late. Both
-change trims only by lane operations (see Deltas) inside an open window of
-the channel.
+change trims only by lane operations (see Deltas), inside an open window of
+the channel or, for gate steps in the closing pass, while the job runs.
 
 Oscillator tracking runs while ``CTRL.TRACK_EN`` is 1, no handshake is in
 progress (``STATUS.HS_BUSY`` low) and the fault is not latched. Gate
 tracking runs under the same conditions with ``CTRL.GATE_TRACK_EN`` in place
-of ``TRACK_EN``. While a loop is not running it holds no request, no
-pending step and no vote, and a measurement in progress is cancelled. A
+of ``TRACK_EN``, and also on a channel that the closing pass of the running
+job has handed over (see Gate tracking). Gate tracking runs per channel.
+While a loop is not running on a channel it holds no request, no pending
+step and no vote there, and a measurement in progress is cancelled. A
 handshake is in progress from the cycle after ``dfi_init_start`` is seen,
 so ``dfi_init_start`` clears votes, pending steps and requests, and the
 request it withdraws sets no time-out flag. Safe-state entry does the same.
@@ -720,9 +728,14 @@ offered in a cycle in which the window of its channel is open, and then
 stays on offer until it is taken. Conversions of different channels are
 done one at a time.
 
-A measurement also ends, without flag, when the window of ``c`` has been
-closed for ``max(TPHYUPD_RESP, 1) + 2`` consecutive cycles. By then the
-request has timed out (see Update windows). A read not yet finished is
+A measurement also ends, without flag, when the channel gives up its
+window. The channel counts the consecutive cycles in which it holds a
+request (a measurement in progress or a gate request) and its window is
+closed. The count restarts in every cycle in which the window is open or the
+channel holds no request, and the channel gives up in the cycle in which the
+window has been closed for ``max(TPHYUPD_RESP, 1) + 2`` such cycles. By then
+the request has timed out (see Update windows). A give-up ends the
+measurement and the gate request of the channel together. A read not yet finished is
 cancelled: a command already on offer stays on offer until it is taken, no
 further command of that measurement follows, and the responses it is owed
 are consumed and dropped. A conversion not yet finished computes no step.
@@ -788,17 +801,54 @@ Exactly, a sample of cycle ``t`` counts only while the lane has no pending
 gate step and ``t > a + 64``, where ``a`` is the cycle in which its last gate
 step was applied. The step is pending from the cycle after the sample that
 brings the vote to +8 or -8.
-Gate steps do not raise ``dfi_phyupd_req``. They wait for any open window of
-the channel, a phyupd window of oscillator tracking or a ctrlupd window.
+
+A gate step is applied in any open window of the channel, a phyupd window
+or a ctrlupd window.
+
+Gate request. A channel has a gate step waiting while any of its lanes has a
+pending gate step. Let ``w`` be the first cycle of a stretch of consecutive
+cycles in which the channel has a gate step waiting, gate tracking runs on
+the channel, no handshake is in progress and the channel holds no gate
+request. The channel holds its gate request from cycle
+``w + max(GATE_WAIT, 1)`` (``OSC_CFG.GATE_WAIT`` of the active set point)
+until the cycle after the last cycle in which it has a gate step waiting, so
+``dfi_phyupd_req[c]`` rises in cycle ``w + max(GATE_WAIT, 1) + 1`` (if a
+window is allowed) and, unless a measurement holds it, is low from the third
+cycle after the last gate step was applied. A request that times out follows
+the rules of Update windows: ``PHYUPD_TIMEOUTS`` and
+``IRQ_STATUS.PHYUPD_TIMEOUT`` as for a measurement, and the channel gives up
+(see Measurement). The step stays pending, the cycle after the give-up
+starts a new stretch, and the request is raised again
+``max(GATE_WAIT, 1)`` cycles later. A controller that never acknowledges
+therefore sees the request rise every ``max(GATE_WAIT, 1) +
+max(TPHYUPD_RESP, 1) + 2`` cycles while the step waits.
+
+Tracking during a job. In a training or restore job with OSC enabled, the
+closing pass hands each channel to gate tracking right after the re-centre
+of its gate (see Training). Gate tracking then runs on channel ``c`` from
+the cycle after the training write of the channel's last re-centred word
+(the GATE word of lane ``L - 1``) until the handshake ends, and from there
+on without a break as described above, while ``CTRL.GATE_TRACK_EN`` is 1 and
+the fault is not latched. Votes, settle times and pending steps follow the
+rules above. While the job runs, every pending gate step of a handed-over
+channel is applied as a lane operation without a window, and lands like any
+other delta, so it moves the GATE_OFS word as well. The job runs up to and
+including the third cycle after its last training write (the OSC_BASE word
+of channel ``NUM_CH - 1``). A step that becomes pending after that waits for
+a window as above. No gate request is raised during a handshake. A job
+stopped by a step limit applies no gate step after the cycle in which it
+stops.
 
 Lane operations
 ~~~~~~~~~~~~~~~
 
 A lane operation applies one pending step of one lane. At most one is
-applied per cycle, and only in a cycle in which its channel's window is
-open and its loop is running. Among the lanes of all channels with an open
-window, the lowest channel goes first, then the lowest lane, and a lane's
-gate step goes before its write step. The step leaves pending in the cycle
+applied per cycle, and only in a cycle in which its loop is running on the
+channel and the channel's window is open, or, for a gate step during a job,
+the channel has been handed to gate tracking and the job runs (see Gate
+tracking). Among the lanes of all channels that qualify, the lowest channel
+goes first, then the lowest lane, and a lane's gate step goes before its
+write step. The step leaves pending in the cycle
 it is applied, and the operation lands as described in Deltas.
 
 ``dfi_ctrlupd_ack`` sees a channel as having a step pending while any of
@@ -1005,24 +1055,37 @@ OSC_LSB entry's address and an MRR with the OSC_MSB entry's address. The
 count is ``{MSB[6:0], LSB[7:0]}`` (bits 7:0 of each response beat), and the
 OSC_BASE word is written with ``{1, count}``.
 
-Closing pass. When OSC is enabled, after the last channel, every channel in
-ascending order gets a fine gate re-centre (a left and right fine scan of
-the gate around its trained value, ``c_k1 = c_k2 =`` the gate word, with
-``S = 2T``) and an oscillator measurement whose correction (see Drift
-tracking) is applied as a training write and whose count becomes the new
-OSC_BASE.
+Closing pass. When OSC is enabled, after the last channel, the pass runs in
+two parts. First every channel in ascending order gets a fine gate
+re-centre (a left and right fine scan of the gate around its trained value,
+``c_k1 = c_k2 =`` the gate word, with ``S = 2T``) and is then handed to gate
+tracking (see Gate tracking). Then the oscillators of all channels are
+measured together, and each channel's correction (see Drift tracking) is
+applied as a training write, and its count becomes the new OSC_BASE. The
+drift that the last channels' re-centres take is thus followed on the first
+channels by gate tracking, and every channel's write DQ correction is at
+most about ``OSC_RUNTIME`` plus a few hundred cycles old when the job ends.
 
 * The re-centre first sends MRWs of the RDQCAL_LO, RDQCAL_HI and
   RDQCAL_INV entries, as the gate step does, because a restore or a job
   without the read steps has not set the calibration pattern. Every lane
   takes part and is found, its fine probes are word writes per lane, and
   every lane's centre is written, lane 0 first.
-* The measurement is the one of the OSC step, with ``b`` from the OSC_BASE
-  word that step wrote. When the count is not rejected and ``desired`` is
-  not 0, every WR_DQ word of the channel is written, in unit order, with its
-  delay moved by ``desired`` taps (not limited to 4), saturating at
-  ``{0, 0}`` and ``{255, T - 1}``. WR_OFS is not written. Then the OSC_BASE
-  word is written with ``{1, n}``, also after a rejected count.
+* The measurement issues OSC_START to every channel in ascending order,
+  each command waiting only for ``cmd_req_ready``, then waits
+  ``OSC_RUNTIME`` idle cycles after the last one was taken. Then for every
+  channel in ascending order it reads the OSC_BASE word that the OSC step
+  wrote (``b``) and the channel's WR_DQ words, issues an MRR of the OSC_LSB
+  entry and an MRR of the OSC_MSB entry, and applies the correction. When
+  the count is not rejected and ``desired`` is not 0, every WR_DQ word of
+  the channel is written, in unit order, with its delay moved by
+  ``desired`` taps (not limited to 4), saturating at ``{0, 0}`` and
+  ``{255, T - 1}``. WR_OFS is not written. Then the OSC_BASE word is written
+  with ``{1, n}``, also after a rejected count.
+* For the step limit, the re-centre of each channel, the OSC_START commands
+  with their wait, and the read and correction of each channel each count
+  as one OSC step, timed from its own first cycle. A limit reached in the
+  OSC_START commands reports the channel of the command on offer.
 * The closing pass on restore (see DFI handshake) is this pass unchanged,
   after the restore MRWs of every channel and their ``SETTLE`` wait, with the
   bulk-loaded words as the gate words and ``b``. Its range is the same

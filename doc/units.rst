@@ -71,7 +71,7 @@ Port                      Dir Type           Meaning
 ``dfi_eng_job_start``     in  logic          one-cycle pulse, start ``dfi_eng_job``
 ``dfi_eng_job``           in  job_e          TRAIN or RESTORE
 ``dfi_eng_hs_busy``       in  logic          a handshake is in progress
-``dfi_eng_win_grant``     in  [NUM_CH-1:0]   window open on the channel
+``dfi_eng_win_grant``     in  [NUM_CH-1:0]   window open on the channel, or training writes allowed
 ``regs_eng_cfg``          in  fsp_cfg_t      configuration of the active set point
 ``regs_eng_mrt_rd_data``  in  mrt_entry_t    MR table entry, cycle after the request
 ``drv_eng_trim_rd_data``  in  trim_data_t    active word, cycle after the request
@@ -220,7 +220,10 @@ oscillator jobs of one channel while tracking: a start job (OSC_START) and,
 ``OSC_RUNTIME`` cycles or more later, a read job (the channel's OSC_BASE and
 WR_OFS words, then the two MRRs). The sequencer takes a request only while
 no job runs, and issues each command only while ``dfi_eng_win_grant`` of
-that channel is high.
+that channel is high. In the other direction, the closing pass of a job
+hands each channel to gate tracking once its gate is re-centred, with a
+pulse in the cycle in which the channel's last GATE word write is on the
+trim write port.
 
 ========================= === ===================== ================================================
 Port                      Dir Type                  Meaning
@@ -232,6 +235,8 @@ Port                      Dir Type                  Meaning
 ``seq_drift_osc_count``   in  [14:0]                count, ``{MSB[6:0], LSB[7:0]}``
 ``seq_drift_osc_base``    in  trim_data_t           the channel's OSC_BASE word
 ``seq_drift_osc_ofs``     in  trim_data_t [L-1:0]   the lanes' WR_OFS words
+``seq_drift_track_valid`` in  logic                 pulse, the closing pass hands a channel to gate tracking
+``seq_drift_track_ch``    in  [1:0]                 that channel, with the pulse
 ========================= === ===================== ================================================
 
 Around the engines

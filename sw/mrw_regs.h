@@ -188,11 +188,13 @@
 
 #define MRW_FSP_OSC_CFG                0xCU
 #define MRW_OSC_CFG_WINDOW_MASK        0x00007FFFU
+#define MRW_OSC_CFG_GATE_WAIT_SHIFT    16U
+#define MRW_OSC_CFG_GATE_WAIT_MASK     0xFFFF0000U
 
 #define MRW_FSP_SCAN_CFG_RESET         0x00000020U
 #define MRW_FSP_RD_VREF_CFG_RESET      0x00060820U
 #define MRW_FSP_WR_VREF_CFG_RESET      0x00060810U
-#define MRW_FSP_OSC_CFG_RESET          0x00000100U
+#define MRW_FSP_OSC_CFG_RESET          0x04000100U
 
 /* Table and window entries carry 16 data bits in [15:0] */
 #define MRW_ENTRY_DATA_MASK            0x0000FFFFU
