@@ -46,6 +46,7 @@ module mrw_fsp_regs
     vref_grid_t           rd_vref;
     vref_grid_t           wr_vref;
     logic [14:0]          osc_window;
+    logic [15:0]          gate_wait;
   } fsp_regs_t;
 
   localparam fsp_regs_t FSP_REGS_RESET = '{
@@ -67,7 +68,8 @@ module mrw_fsp_regs
       pattern: 2'd0,
       rd_vref: '{start: 7'h20, step: 7'h08, points: 4'd6},
       wr_vref: '{start: 7'h10, step: 7'h08, points: 4'd6},
-      osc_window: 15'h0100
+      osc_window: 15'h0100,
+      gate_wait: 16'h0400
   };
 
   // Word numbers inside each block
@@ -108,6 +110,7 @@ module mrw_fsp_regs
     cfg.rd_vref        = regs.rd_vref;
     cfg.wr_vref        = regs.wr_vref;
     cfg.osc_window     = regs.osc_window;
+    cfg.gate_wait      = regs.gate_wait;
     return cfg;
   endfunction
 
@@ -138,7 +141,10 @@ module mrw_fsp_regs
                 fsp_regs_q[f].wr_vref.step   <= regs_fsp_wdata[14:8];
                 fsp_regs_q[f].wr_vref.points <= regs_fsp_wdata[19:16];
               end
-              default: fsp_regs_q[f].osc_window <= regs_fsp_wdata[14:0];
+              default: begin
+                fsp_regs_q[f].osc_window <= regs_fsp_wdata[14:0];
+                fsp_regs_q[f].gate_wait  <= regs_fsp_wdata[31:16];
+              end
             endcase
           end else begin
             unique case (regs_fsp_word)
@@ -211,7 +217,10 @@ module mrw_fsp_regs
           fsp_regs_rd_data[14:8]  = read_regs.wr_vref.step;
           fsp_regs_rd_data[19:16] = read_regs.wr_vref.points;
         end
-        default: fsp_regs_rd_data[14:0] = read_regs.osc_window;
+        default: begin
+          fsp_regs_rd_data[14:0]  = read_regs.osc_window;
+          fsp_regs_rd_data[31:16] = read_regs.gate_wait;
+        end
       endcase
     end else begin
       unique case (regs_fsp_word)

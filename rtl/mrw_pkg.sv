@@ -263,6 +263,7 @@ package mrw_pkg;
     vref_grid_t           rd_vref;       // receiver Vref grid of the read 2D step
     vref_grid_t           wr_vref;       // DRAM write Vref grid of the write 2D step
     logic [14:0]          osc_window;    // plausibility window, counts either side of the baseline
+    logic [15:0]          gate_wait;     // cycles a gate step waits before its phyupd request
   } fsp_cfg_t;
 
   // ---------------------------------------------------------------------
