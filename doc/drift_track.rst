@@ -44,7 +44,7 @@ Port                      Dir Type              Meaning
 ``seq_drift_osc_count``   in  [14:0]            count
 ``seq_drift_osc_base``    in  trim_data_t       OSC_BASE word of the channel
 ``seq_drift_osc_ofs``     in  trim_data_t [L]   WR_OFS word of every lane
-``seq_drift_track_valid`` in  logic             pulse, the closing pass hands a channel to gate tracking
+``seq_drift_track_on`` in  logic             pulse, the closing pass hands a channel to gate tracking
 ``seq_drift_track_ch``    in  [1:0]             that channel, with the pulse
 ``eng_drv_delta``         out trim_delta_t      lane operation, combinational from flops and grant
 ``eng_dfi_step_pending``  out [NUM_CH-1:0]      a gate or write step waits on the channel
@@ -190,7 +190,7 @@ after the step is applied.
 The loop runs per channel (``gate_run``). Outside a handshake it runs on
 every channel while ``GATE_TRACK_EN`` is set. During a handshake it runs on
 a channel whose ``tracked`` bit is set. The bit is set by
-``seq_drift_track_valid`` for ``seq_drift_track_ch``, which the closing pass
+``seq_drift_track_on`` for ``seq_drift_track_ch``, which the closing pass
 issues with the instruction after the writeback of the channel's re-centred
 gate words, and it is cleared in every cycle without a handshake. The pulse
 comes in the cycle in which the last of those words is on the trim write

@@ -602,8 +602,12 @@ module mrw_dfi_ctrl
 
   // OUTPUTS
   logic [NUM_CH-1:0] window_open;
+  logic [NUM_CH-1:0] delta_open;
 
+  // Training owns the trims during a job, so the gate steps that the closing
+  // pass hands to the tracker land without a window.
   assign window_open = (phyupd_req_q & dfi_phyupd_ack) | (dfi_ctrlupd_req & ctrlupd_ack_q);
+  assign delta_open = window_open | {NUM_CH{train_open_q}};
 
   assign dfi_init_complete = complete_q;
   assign dfi_phyupd_req = phyupd_req_q;
@@ -616,11 +620,11 @@ module mrw_dfi_ctrl
   assign dfi_rec_start = rec_start_q;
   assign dfi_eng_job = job_q;
   assign dfi_eng_hs_busy = hs_busy;
-  assign dfi_eng_win_grant = window_open;
+  assign dfi_eng_win_grant = delta_open;
 
   assign dfi_drv_active_fsp = active_fsp_q;
   assign dfi_drv_train_open = train_open_q;
-  assign dfi_drv_win_open = window_open;
+  assign dfi_drv_win_open = delta_open;
   assign dfi_drv_load_dflt = load_dflt_q;
   assign dfi_drv_load_bulk = load_bulk_q;
   assign dfi_drv_load_ch_mask = load_ch_mask_q;

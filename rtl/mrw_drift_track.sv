@@ -27,6 +27,10 @@ module mrw_drift_track
     input  trim_data_t                    seq_drift_osc_base,
     input  trim_data_t [LANES_PER_CH-1:0] seq_drift_osc_ofs,
 
+    // CLOSING PASS HANDOVER
+    input logic            seq_drift_track_on,
+    input logic [CH_W-1:0] seq_drift_track_ch,
+
     output trim_delta_t              eng_drv_delta,
     output logic        [NUM_CH-1:0] eng_dfi_step_pending,
     output logic        [NUM_CH-1:0] eng_dfi_phyupd_req,
@@ -55,20 +59,36 @@ module mrw_drift_track
 
   gate_lane_t [NUM_LANES-1:0] lane_q;
   gate_lane_t [NUM_LANES-1:0] lane_d;
+  logic [NUM_CH-1:0] tracked_q;  // handed over by the closing pass of this job
+  logic [NUM_CH-1:0] tracked_d;
 
-  logic gate_run;
+  logic [NUM_CH-1:0] gate_run;
   logic osc_run;
   logic [NUM_LANES-1:0] gate_applied;
   logic [NUM_LANES-1:0] write_applied;
 
-  assign gate_run = regs_eng_cfg.gate_track_en && !dfi_eng_hs_busy && !safe_eng_abort;
-  assign osc_run  = regs_eng_cfg.track_en && !dfi_eng_hs_busy && !safe_eng_abort;
+  // During a handshake only the channels that the closing pass has re-centred
+  // are tracked, and they stay tracked across its end.
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      tracked_d[ch] = tracked_q[ch];
+      if (!dfi_eng_hs_busy) begin
+        tracked_d[ch] = 1'b0;
+      end else if (seq_drift_track_on && (seq_drift_track_ch == CH_W'(ch))) begin
+        tracked_d[ch] = 1'b1;
+      end
+      gate_run[ch] = regs_eng_cfg.gate_track_en && !safe_eng_abort &&
+                     (!dfi_eng_hs_busy || tracked_q[ch]);
+    end
+  end
+
+  assign osc_run = regs_eng_cfg.track_en && !dfi_eng_hs_busy && !safe_eng_abort;
 
   // VOTES AND PENDING GATE STEPS
   always_comb begin
     for (int idx = 0; idx < NUM_LANES; idx++) begin
       lane_d[idx] = lane_q[idx];
-      if (!gate_run) begin
+      if (!gate_run[idx/LANES_PER_CH]) begin
         lane_d[idx] = '0;
       end else if (lane_q[idx].pending) begin
         if (gate_applied[idx]) begin
@@ -96,11 +116,14 @@ module mrw_drift_track
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_q <= '0;
+      lane_q    <= '0;
+      tracked_q <= '0;
     end else if (safe_eng_abort) begin
-      lane_q <= '0;
+      lane_q    <= '0;
+      tracked_q <= '0;
     end else begin
-      lane_q <= lane_d;
+      lane_q    <= lane_d;
+      tracked_q <= tracked_d;
     end
   end
 
@@ -109,6 +132,7 @@ module mrw_drift_track
   // ---------------------------------------------------------------------
   localparam int unsigned UPD_CNT_W = 12;
   localparam int unsigned GRANT_WAIT_W = UPD_CNT_W + 1;
+  localparam int unsigned GATE_WAIT_W = 16;  // OSC_CFG.GATE_WAIT
   localparam int unsigned RUN_W = 16;
   localparam int unsigned DIFF_W = OSC_EST_W + 1;
   localparam int unsigned DESIRED_W = DIFF_W - OSC_FRAC_W;
@@ -129,10 +153,16 @@ module mrw_drift_track
   } meas_phase_e;
 
   typedef struct packed {
-    meas_phase_e             phase;
-    logic [GRANT_WAIT_W-1:0] grant_wait;  // closed cycles in a row
-    logic [RUN_W-1:0]        run_left;
+    meas_phase_e      phase;
+    logic [RUN_W-1:0] run_left;
   } meas_t;
+
+  // Window bookkeeping shared by the measurement and the gate request
+  typedef struct packed {
+    logic                    gate_req;
+    logic [GATE_WAIT_W-1:0]  gate_age;    // cycles a gate step has waited
+    logic [GRANT_WAIT_W-1:0] grant_wait;  // closed cycles in a row with a request held
+  } chan_t;
 
   typedef enum logic [1:0] {
     CONV_IDLE   = 2'd0,
@@ -168,6 +198,8 @@ module mrw_drift_track
   osc_state_t osc_d;
   meas_t [NUM_CH-1:0] meas_q;
   meas_t [NUM_CH-1:0] meas_d;
+  chan_t [NUM_CH-1:0] chan_q;
+  chan_t [NUM_CH-1:0] chan_d;
   write_lane_t [NUM_LANES-1:0] write_q;
   write_lane_t [NUM_LANES-1:0] write_d;
 
@@ -179,7 +211,10 @@ module mrw_drift_track
   logic interval_end;
   logic [UPD_CNT_W:0] grant_limit;
   logic [NUM_CH-1:0] grant_lost;
+  logic [NUM_CH-1:0] request_held;
   logic [NUM_CH-1:0] write_pending;
+  logic [NUM_CH-1:0] gate_pending;
+  logic [GATE_WAIT_W-1:0] gate_wait_len;
   logic [NUM_CH-1:0] job_ready;
   logic [CH_IDX_W-1:0] job_pick;
   logic job_found;
@@ -204,6 +239,7 @@ module mrw_drift_track
   assign read_done = seq_drift_osc_done && osc_q.job_valid && osc_q.job_read;
   assign interval_len = (regs_eng_cfg.track_interval == '0) ? 16'd1 : regs_eng_cfg.track_interval;
   assign interval_end = ({1'b0, osc_q.interval} + 17'd1) >= {1'b0, interval_len};
+  assign gate_wait_len = (regs_eng_cfg.gate_wait == '0) ? GATE_WAIT_W'(1) : regs_eng_cfg.gate_wait;
 
   // The DFI unit withdraws its request after max(TPHYUPD_RESP, 1) cycles
   // without ack, so a measurement gives up one cycle later than that.
@@ -214,11 +250,14 @@ module mrw_drift_track
   // A read waits for the converter, so its count is never held behind another.
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
+      request_held[ch] = (meas_q[ch].phase != MEAS_IDLE) || chan_q[ch].gate_req;
       grant_lost[ch] = !dfi_eng_win_grant[ch] &&
-                       ({1'b0, meas_q[ch].grant_wait} >= {1'b0, grant_limit});
+                       ({1'b0, chan_q[ch].grant_wait} >= {1'b0, grant_limit});
       write_pending[ch] = 1'b0;
+      gate_pending[ch] = 1'b0;
       for (int lane = 0; lane < LANES_PER_CH; lane++) begin
         write_pending[ch] |= write_q[ch*LANES_PER_CH+lane].pending;
+        gate_pending[ch] |= lane_q[ch*LANES_PER_CH+lane].pending;
       end
       job_ready[ch] = dfi_eng_win_grant[ch] &&
                       ((meas_q[ch].phase == MEAS_START) ||
@@ -263,19 +302,10 @@ module mrw_drift_track
       own_job = (job_idx == CH_IDX_W'(ch));
       meas_d[ch] = meas_q[ch];
 
-      if (meas_q[ch].phase != MEAS_IDLE) begin
-        if (dfi_eng_win_grant[ch]) begin
-          meas_d[ch].grant_wait = '0;
-        end else if (!grant_lost[ch]) begin
-          meas_d[ch].grant_wait = meas_q[ch].grant_wait + 1'b1;
-        end
-      end
-
       unique case (meas_q[ch].phase)
         MEAS_IDLE: begin
           if (osc_q.due[ch]) begin
-            meas_d[ch].phase      = MEAS_REQ;
-            meas_d[ch].grant_wait = '0;
+            meas_d[ch].phase = MEAS_REQ;
           end
         end
 
@@ -333,6 +363,31 @@ module mrw_drift_track
 
       if (!osc_run) begin
         meas_d[ch] = '0;
+      end
+    end
+  end
+
+  // GIVE-UP COUNT AND GATE REQUEST OF EACH CHANNEL
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      chan_d[ch] = chan_q[ch];
+
+      if (!request_held[ch] || dfi_eng_win_grant[ch]) begin
+        chan_d[ch].grant_wait = '0;
+      end else if (!grant_lost[ch]) begin
+        chan_d[ch].grant_wait = chan_q[ch].grant_wait + 1'b1;
+      end
+
+      if (!gate_run[ch] || dfi_eng_hs_busy || !gate_pending[ch] || grant_lost[ch]) begin
+        chan_d[ch].gate_req = 1'b0;
+        chan_d[ch].gate_age = '0;
+      end else if (!chan_q[ch].gate_req) begin
+        if (({1'b0, chan_q[ch].gate_age} + 1'b1) >= {1'b0, gate_wait_len}) begin
+          chan_d[ch].gate_req = 1'b1;
+          chan_d[ch].gate_age = '0;
+        end else begin
+          chan_d[ch].gate_age = chan_q[ch].gate_age + 1'b1;
+        end
       end
     end
   end
@@ -439,14 +494,17 @@ module mrw_drift_track
     if (!rst_n) begin
       osc_q   <= OSC_IDLE_STATE;
       meas_q  <= '0;
+      chan_q  <= '0;
       write_q <= '0;
     end else if (safe_eng_abort) begin
       osc_q   <= OSC_IDLE_STATE;
       meas_q  <= '0;
+      chan_q  <= '0;
       write_q <= '0;
     end else begin
       osc_q   <= osc_d;
       meas_q  <= meas_d;
+      chan_q  <= chan_d;
       write_q <= write_d;
     end
   end
@@ -493,7 +551,7 @@ module mrw_drift_track
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int lane = 0; lane < LANES_PER_CH; lane++) begin
         candidate[2*(ch*LANES_PER_CH+lane)] = lane_q[ch*LANES_PER_CH+lane].pending &&
-                                              dfi_eng_win_grant[ch] && gate_run;
+                                              dfi_eng_win_grant[ch] && gate_run[ch];
         candidate[2*(ch*LANES_PER_CH+lane)+1] = write_q[ch*LANES_PER_CH+lane].pending &&
                                                 dfi_eng_win_grant[ch] && osc_run;
       end
@@ -542,7 +600,7 @@ module mrw_drift_track
 
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      eng_dfi_phyupd_req[ch] = (meas_q[ch].phase != MEAS_IDLE);
+      eng_dfi_phyupd_req[ch] = request_held[ch];
     end
   end
 
@@ -553,12 +611,24 @@ module mrw_drift_track
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;
-  localparam int unsigned STATE_W = $bits(lane_q) + $bits(osc_q) + $bits(meas_q) + $bits(write_q);
+  localparam int unsigned STATE_W = $bits(
+      lane_q
+  ) + $bits(
+      tracked_q
+  ) + $bits(
+      osc_q
+  ) + $bits(
+      meas_q
+  ) + $bits(
+      chan_q
+  ) + $bits(
+      write_q
+  );
   localparam int unsigned SIG_CHUNKS = (STATE_W + SIG_W - 1) / SIG_W;
 
   logic [SIG_CHUNKS*SIG_W-1:0] state_bits;
 
-  assign state_bits = (SIG_CHUNKS * SIG_W)'({lane_q, osc_q, meas_q, write_q});
+  assign state_bits = (SIG_CHUNKS * SIG_W)'({lane_q, tracked_q, osc_q, meas_q, chan_q, write_q});
 
   always_comb begin
     drift_eng_signature = div_now_signature ^ div_base_signature;

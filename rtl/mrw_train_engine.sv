@@ -115,6 +115,8 @@ module mrw_train_engine
   logic       [ OSC_COUNT_W-1:0]      seq_drift_osc_count;
   trim_data_t                         seq_drift_osc_base;
   trim_data_t [LANES_PER_CH-1:0]      seq_drift_osc_ofs;
+  logic                               seq_drift_track_on;
+  logic       [        CH_W-1:0]      seq_drift_track_ch;
 
   logic       [            15:0]      seq_eng_signature;
   logic       [            15:0]      drift_eng_signature;
@@ -208,6 +210,8 @@ module mrw_train_engine
       .seq_drift_osc_count  (seq_drift_osc_count),
       .seq_drift_osc_base   (seq_drift_osc_base),
       .seq_drift_osc_ofs    (seq_drift_osc_ofs),
+      .seq_drift_track_on   (seq_drift_track_on),
+      .seq_drift_track_ch   (seq_drift_track_ch),
       .seq_eng_signature    (seq_eng_signature)
   );
 
@@ -313,6 +317,8 @@ module mrw_train_engine
       .seq_drift_osc_count (seq_drift_osc_count),
       .seq_drift_osc_base  (seq_drift_osc_base),
       .seq_drift_osc_ofs   (seq_drift_osc_ofs),
+      .seq_drift_track_on  (seq_drift_track_on),
+      .seq_drift_track_ch  (seq_drift_track_ch),
       .eng_drv_delta       (eng_drv_delta),
       .eng_dfi_step_pending(eng_dfi_step_pending),
       .eng_dfi_phyupd_req  (eng_dfi_phyupd_req),

@@ -107,6 +107,8 @@ module mrw_train_seq
     output logic       [ OSC_COUNT_W-1:0] seq_drift_osc_count,
     output trim_data_t                    seq_drift_osc_base,
     output trim_data_t [LANES_PER_CH-1:0] seq_drift_osc_ofs,
+    output logic                          seq_drift_track_on,
+    output logic       [        CH_W-1:0] seq_drift_track_ch,
 
     output logic [15:0] seq_eng_signature
 );
@@ -475,6 +477,9 @@ module mrw_train_seq
           end
           OP_CH_FIRST: begin
             ctrl_d.ch = '0;
+            ctrl_d.pc = ctrl_q.pc + 1'b1;
+          end
+          OP_TRACK_ON: begin
             ctrl_d.pc = ctrl_q.pc + 1'b1;
           end
           OP_EYE_RECENTER: begin
@@ -922,6 +927,13 @@ module mrw_train_seq
   assign seq_drift_osc_count = osc_count;
   assign seq_drift_osc_base  = scratch;
   assign seq_drift_osc_ofs   = unit_dflt[LANES_PER_CH-1:0];
+
+  // gate tracking handover of the closing pass
+  logic track_decode;
+
+  assign track_decode = (ctrl_q.state == SEQ_DECODE) && (inst.op == OP_TRACK_ON);
+  assign seq_drift_track_on = track_decode && !safe_eng_abort;
+  assign seq_drift_track_ch = ctrl_q.ch;
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;

@@ -40,7 +40,8 @@ package mrw_ucode_pkg;
     OP_CH_FIRST     = 5'd25,  // back to channel 0
     OP_FIX_START    = 5'd26,  // oscillator correction of the closing pass
     OP_FIX_WB       = 5'd27,  // moved write DQ words, when a move is due
-    OP_EYE_RECENTER = 5'd28   // fine scans around the unit defaults
+    OP_EYE_RECENTER = 5'd28,  // fine scans around the unit defaults
+    OP_TRACK_ON     = 5'd29   // gate tracking of the channel for the rest of the job
   } uc_op_e;
 
   typedef enum logic [1:0] {
@@ -138,10 +139,13 @@ package mrw_ucode_pkg;
   localparam uc_addr_t L_CLOSE_CH = 8'd107;
   localparam uc_addr_t L_CLOSE_WAIT = 8'd114;
   localparam uc_addr_t L_CLOSE_WB = 8'd117;
-  localparam uc_addr_t L_TRAIN_END = 8'd130;
-  localparam uc_addr_t L_RESTORE = 8'd132;
-  localparam uc_addr_t L_DRIFT_START = 8'd140;
-  localparam uc_addr_t L_DRIFT_READ = 8'd142;
+  localparam uc_addr_t L_CLOSE_OSC = 8'd121;
+  localparam uc_addr_t L_CLOSE_START = 8'd123;
+  localparam uc_addr_t L_CLOSE_READ = 8'd127;
+  localparam uc_addr_t L_TRAIN_END = 8'd138;
+  localparam uc_addr_t L_RESTORE = 8'd140;
+  localparam uc_addr_t L_DRIFT_START = 8'd148;
+  localparam uc_addr_t L_DRIFT_READ = 8'd150;
 
   // ---------------------------------------------------------------------
   // INSTRUCTION BUILDERS
@@ -372,9 +376,10 @@ package mrw_ucode_pkg;
       // next channel
       L_CH_NEXT: uc_branch(OP_CH_LOOP, L_TRAIN),
 
-      // Closing pass, every channel again when OSC is on. The calibration
-      // pattern is sent again, because a restore or a job without the read
-      // steps has not set it in the DRAM.
+      // Closing pass when OSC is on. The gate of every channel is re-centred and
+      // then followed by gate tracking, and the oscillators of all channels run
+      // together at the end. The calibration pattern is sent again, because a
+      // restore or a job without the read steps has not set it in the DRAM.
       L_CLOSE: uc_step(STEP_OSC, L_TRAIN_END),
       L_CLOSE + 1: uc_plain(OP_CH_FIRST),
       L_CLOSE_CH: uc_step(STEP_OSC, L_TRAIN_END),
@@ -388,18 +393,28 @@ package mrw_ucode_pkg;
       L_CLOSE_WAIT + 1: uc_probe(UNITS_LANES, 5'(SLOT_GATE), CMD_GATE_PROBE),
       L_CLOSE_WAIT + 2: uc_branch(OP_JMP, L_CLOSE_WAIT),
       L_CLOSE_WB: uc_eye_wb(UNITS_LANES, 5'(SLOT_GATE), 1'b0),
-      L_CLOSE_WB + 1: uc_slot(OP_TRD_WORD, 5'(SLOT_OSC_BASE)),
-      L_CLOSE_WB + 2: uc_units(OP_TRD_UNITS, UNITS_BITS, 5'(SLOT_WR_DQ0)),
-      L_CLOSE_WB + 3: uc_cmd(CMD_OSC_START),
-      L_CLOSE_WB + 4: uc_wait(WAIT_OSC),
-      L_CLOSE_WB + 5: uc_mrr(MRT_OSC_LSB, PAT_LO),
-      L_CLOSE_WB + 6: uc_mrr(MRT_OSC_MSB, PAT_HI),
-      L_CLOSE_WB + 7: uc_plain(OP_FIX_START),
-      L_CLOSE_WB + 8: uc_units(OP_FIX_WB, UNITS_BITS, 5'(SLOT_WR_DQ0)),
-      L_CLOSE_WB + 9: uc_plain(OP_OSC_WORD),
-      L_CLOSE_WB + 10: uc_twr(5'(SLOT_OSC_BASE), TWR_WORD),
-      L_CLOSE_WB + 11: uc_plain(OP_STEP_END),
-      L_CLOSE_WB + 12: uc_branch(OP_CH_LOOP, L_CLOSE_CH),
+      L_CLOSE_WB + 1: uc_plain(OP_TRACK_ON),
+      L_CLOSE_WB + 2: uc_plain(OP_STEP_END),
+      L_CLOSE_WB + 3: uc_branch(OP_CH_LOOP, L_CLOSE_CH),
+
+      // oscillators of all channels
+      L_CLOSE_OSC: uc_step(STEP_OSC, L_TRAIN_END),
+      L_CLOSE_OSC + 1: uc_plain(OP_CH_FIRST),
+      L_CLOSE_START: uc_cmd(CMD_OSC_START),
+      L_CLOSE_START + 1: uc_branch(OP_CH_LOOP, L_CLOSE_START),
+      L_CLOSE_START + 2: uc_wait(WAIT_OSC),
+      L_CLOSE_START + 3: uc_plain(OP_CH_FIRST),
+      L_CLOSE_READ: uc_step(STEP_OSC, L_TRAIN_END),
+      L_CLOSE_READ + 1: uc_slot(OP_TRD_WORD, 5'(SLOT_OSC_BASE)),
+      L_CLOSE_READ + 2: uc_units(OP_TRD_UNITS, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_CLOSE_READ + 3: uc_mrr(MRT_OSC_LSB, PAT_LO),
+      L_CLOSE_READ + 4: uc_mrr(MRT_OSC_MSB, PAT_HI),
+      L_CLOSE_READ + 5: uc_plain(OP_FIX_START),
+      L_CLOSE_READ + 6: uc_units(OP_FIX_WB, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_CLOSE_READ + 7: uc_plain(OP_OSC_WORD),
+      L_CLOSE_READ + 8: uc_twr(5'(SLOT_OSC_BASE), TWR_WORD),
+      L_CLOSE_READ + 9: uc_plain(OP_STEP_END),
+      L_CLOSE_READ + 10: uc_branch(OP_CH_LOOP, L_CLOSE_READ),
       L_TRAIN_END: uc_plain(OP_JOB_END),
 
       // RESTORE, CA Vref then write Vref of each channel, then the closing pass

@@ -21,26 +21,27 @@ module mrw_dfi_chk
     input logic [NUM_CH-1:0]      dfi_ctrlupd_ack,
 
     // INTERNAL
-    input logic [   NUM_CH-1:0] eng_dfi_phyupd_req,
-    input logic [   NUM_CH-1:0] eng_dfi_step_pending,
-    input logic                 dfi_eng_hs_busy,
-    input logic                 dfi_drv_train_open,
-    input logic [   NUM_CH-1:0] dfi_drv_win_open,
-    input logic                 dfi_drv_load_bulk,
-    input logic                 drv_dfi_mirror_idle,
-    input logic                 dfi_rec_start,
-    input logic                 rec_dfi_done,
-    input logic                 eng_regs_mrt_rd_valid,
-    input logic                 rec_regs_mrt_rd_valid,
-    input logic                 dfi_regs_phyupd_timeout,
-    input logic [UPD_CNT_W-1:0] regs_dfi_tphyupd_resp,
-    input logic [UPD_CNT_W-1:0] regs_dfi_tctrlupd_max,
-    input logic [  NUM_FSP-1:0] regs_dfi_sp_valid,
-    input logic [    FSP_W-1:0] dfi_regs_active_fsp,
-    input logic                 safe_fault,
-    input logic                 safe_drv_load_dflt,
-    input logic                 track_en,
-    input trim_delta_t          eng_drv_delta,
+    input logic        [   NUM_CH-1:0] eng_dfi_phyupd_req,
+    input logic        [   NUM_CH-1:0] eng_dfi_step_pending,
+    input logic                        dfi_eng_hs_busy,
+    input logic                        dfi_drv_train_open,
+    input logic        [   NUM_CH-1:0] dfi_drv_win_open,
+    input logic                        dfi_drv_load_bulk,
+    input logic                        drv_dfi_mirror_idle,
+    input logic                        dfi_rec_start,
+    input logic                        rec_dfi_done,
+    input logic                        eng_regs_mrt_rd_valid,
+    input logic                        rec_regs_mrt_rd_valid,
+    input logic                        dfi_regs_phyupd_timeout,
+    input logic        [UPD_CNT_W-1:0] regs_dfi_tphyupd_resp,
+    input logic        [UPD_CNT_W-1:0] regs_dfi_tctrlupd_max,
+    input logic        [  NUM_FSP-1:0] regs_dfi_sp_valid,
+    input logic        [    FSP_W-1:0] dfi_regs_active_fsp,
+    input logic                        safe_fault,
+    input logic                        safe_drv_load_dflt,
+    input logic                        track_en,
+    input logic                        gate_track_en,
+    input trim_delta_t                 eng_drv_delta,
 
     // COMMAND PORT
     input logic            cmd_req_valid,
@@ -219,8 +220,9 @@ module mrw_dfi_chk
 
     // The acknowledge is a flop, so it may outlast its request by one cycle.
     a_ctrlupd_ack_after_req :
-    assert property (@(posedge clk) disable iff (!rst_n_sync)
-        dfi_ctrlupd_ack[ch] |-> $past(dfi_ctrlupd_req[ch]))
+    assert property (@(posedge clk) disable iff (!rst_n_sync) dfi_ctrlupd_ack[ch] |-> $past(
+        dfi_ctrlupd_req[ch]
+    ))
     else $error("ctrlupd_ack of channel %0d high without ctrlupd_req in the cycle before", ch);
 
     // The high span of ctrlupd_req has had its acknowledge
@@ -235,8 +237,9 @@ module mrw_dfi_chk
     end
 
     a_ctrlupd_ack_once :
-    assert property (@(posedge clk) disable iff (!rst_n_sync)
-        $rose(dfi_ctrlupd_ack[ch]) |-> !ctrlupd_served_q)
+    assert property (@(posedge clk) disable iff (!rst_n_sync) $rose(
+        dfi_ctrlupd_ack[ch]
+    ) |-> !ctrlupd_served_q)
     else $error("ctrlupd_ack of channel %0d raised twice for one request", ch);
 
     a_ctrlupd_max :
@@ -244,29 +247,29 @@ module mrw_dfi_chk
         ctrlupd_ack_q <= {1'b0, (regs_dfi_tctrlupd_max == '0) ? UPD_CNT_W'(1) : regs_dfi_tctrlupd_max})
     else $error("ctrlupd_ack of channel %0d held longer than TCTRLUPD_MAX", ch);
 
+    // During a handshake only the training-write window lets lane operations through
     a_window_closed_in_handshake :
     assert property (@(posedge clk) disable iff (!rst_n_sync)
-        dfi_eng_hs_busy |-> !dfi_drv_win_open[ch])
+        dfi_eng_hs_busy |-> dfi_drv_win_open[ch] == dfi_drv_train_open)
     else $error("window of channel %0d open during a handshake", ch);
   end
 
   // DRIFT TRACKING
-  // The tracker registers its request from TRACK_EN and the DFI unit registers it again.
+  // The tracker registers its request from an enable and the DFI unit registers it again.
   logic [1:0] track_en_q;
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin
       track_en_q <= '0;
     end else begin
-      track_en_q <= {track_en_q[0], track_en};
+      track_en_q <= {track_en_q[0], track_en || gate_track_en};
     end
   end
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_track
     a_phyupd_needs_track_en :
-    assert property (@(posedge clk) disable iff (!rst_n_sync)
-        dfi_phyupd_req[ch] |-> track_en_q[1])
-    else $error("phyupd_req of channel %0d high without CTRL.TRACK_EN", ch);
+    assert property (@(posedge clk) disable iff (!rst_n_sync) dfi_phyupd_req[ch] |-> track_en_q[1])
+    else $error("phyupd_req of channel %0d high without TRACK_EN or GATE_TRACK_EN", ch);
   end
 
   // Lane operations
@@ -278,6 +281,12 @@ module mrw_dfi_chk
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       eng_drv_delta.valid |-> eng_drv_delta.ch < NUM_CH && dfi_drv_win_open[eng_drv_delta.ch])
   else $error("lane operation on channel %0d outside its window", eng_drv_delta.ch);
+
+  // Only gate steps of re-centred channels land during a handshake
+  a_delta_in_handshake_gate :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      eng_drv_delta.valid && dfi_eng_hs_busy |-> eng_drv_delta.gate && dfi_drv_train_open)
+  else $error("write step on channel %0d during a handshake", eng_drv_delta.ch);
 
   a_delta_step_range :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
@@ -301,7 +310,8 @@ module mrw_dfi_chk
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       cmd_req_valid && !cmd_held_q && !dfi_eng_hs_busy && dfi_init_complete |->
       dfi_drv_win_open[cmd_req_ch])
-  else $error("command of channel %0d first offered outside a handshake and its window", cmd_req_ch);
+  else
+    $error("command of channel %0d first offered outside a handshake and its window", cmd_req_ch);
 
   // Every time-out is reported once
   logic [NUM_CH-1:0] timeout_seen;
@@ -345,8 +355,9 @@ module mrw_dfi_chk
   else $error("phyupd time-out reported without a withdrawn request");
 
   a_timeout_reported_soon :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
-      timeout_owed_q <= ($bits(timeout_owed_q))'(NUM_CH))
+  assert property (@(posedge clk) disable iff (!rst_n_sync) timeout_owed_q <= ($bits(
+      timeout_owed_q
+  ))'(NUM_CH))
   else $error("%0d phyupd time-outs not reported", timeout_owed_q);
 
   // TRIM CHANGES
@@ -441,6 +452,7 @@ bind mrw_top mrw_dfi_chk #(
     .safe_fault             (safe_fault),
     .safe_drv_load_dflt     (safe_drv_load_dflt),
     .track_en               (regs_eng_cfg.track_en),
+    .gate_track_en          (regs_eng_cfg.gate_track_en),
     .eng_drv_delta          (eng_drv_delta),
     .cmd_req_valid          (cmd_req_valid),
     .cmd_req_ready          (cmd_req_ready),
