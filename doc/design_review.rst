@@ -5,8 +5,10 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 the plan and reported each fault with its failing case. A second review of
 the amended plan added DR-16 to DR-21, and reviews of the landed RTL and
-testbench added DR-22 to DR-28. The plan and the specification carry
-every fix below. The last column names the test or run that shows the fix,
+testbench added DR-22 to DR-28. DR-29 and DR-30 come from the
+drift-residual figures of the wider builds and from the requirement that
+the read gate be tracked continuously. The plan and the specification carry
+every fix up to DR-28, and the specification carries DR-29 and DR-30. The last column names the test or run that shows the fix,
 or says that none does yet.
 
 .. list-table::
@@ -158,6 +160,16 @@ or says that none does yet.
      - The closing pass re-centres the gate one UI either side, so for a window up to 2T wide the far edge leaves the scan as soon as the gate drifts, and the gate keeps up to 11 taps of the drift during training.
      - The closing re-centre, in training and restore, scans two UI either side.
      - ``drift_residual`` (gate at ``dfi_init_complete`` from 11.5 to 3.5 taps at NUM_CH 4), ``train_restore`` with ``+DRIFT=1``
+   * - DR-29
+     - high
+     - The closing pass serves the channels one after another, and a channel is not tracked between its own closing pass and ``dfi_init_complete``, so at NUM_CH 4 and at TAPS_PER_UI 256 the first channels start traffic 5 to 8 taps off.
+     - The closing pass re-centres every gate first and hands each channel to gate tracking at once, whose steps land as training-time deltas until the job ends. The oscillators of all channels are then measured together and every write DQ correction is written just before the job ends.
+     - ``drift_residual`` in the default, NUM_CH 4 and TAPS_PER_UI 256 builds (4266 and 533 MT/s)
+   * - DR-30
+     - medium
+     - Gate steps never raise a phyupd request, so with oscillator tracking off a pending gate step waits for a ctrlupd window that the controller may never open.
+     - A gate step that has waited ``OSC_CFG.GATE_WAIT`` cycles raises the channel's phyupd request, under the time-out, retry and counter rules of the oscillator's request.
+     - ``gate_phyupd`` (ctrlupd never raised, oscillator tracking off, every gate step applied within the bound plus the grant time), ``gate_phyupd_withhold`` (request withheld past its time-out)
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free

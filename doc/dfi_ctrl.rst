@@ -261,14 +261,19 @@ The window of a channel is
    grant[ch] = (dfi_phyupd_req[ch] and dfi_phyupd_ack[ch])
             or (dfi_ctrlupd_req[ch] and dfi_ctrlupd_ack[ch])
 
-and drives both ``dfi_eng_win_grant`` and ``dfi_drv_win_open``. Because the
-request and acknowledge flops fall one cycle after ``allowed`` does, a
-``dfi_init_start`` seen in cycle t leaves the window open in cycle t and
-closes it from t + 1. ``dfi_phyupd_type`` is always 0.
+Both ``dfi_eng_win_grant`` and ``dfi_drv_win_open`` carry ``grant[ch] or
+dfi_drv_train_open``. During a job every channel thus takes lane operations
+as training-time deltas, and the tracker sends only the gate steps of the
+channels that the closing pass has handed over (*Drift tracker*, Gate
+tracking). Because the request and acknowledge flops fall one cycle after
+``allowed`` does, a ``dfi_init_start`` seen in cycle t leaves the window
+open in cycle t and closes it from t + 1. ``dfi_phyupd_type`` is always 0.
 
 PHY update, per channel. ``dfi_phyupd_req`` rises in the cycle after
 ``eng_dfi_phyupd_req`` is seen high while allowed, unless the channel is
-blocked. Once raised it falls in the cycle after any of these:
+blocked. The tracker raises that request for an oscillator measurement or
+for a gate step that has waited ``GATE_WAIT`` cycles, and the unit treats
+both alike. Once raised it falls in the cycle after any of these:
 
 * ``allowed`` is low or ``eng_dfi_phyupd_req`` is low (the normal end after
   the step, or a silent withdrawal at a handshake or fault);
@@ -342,6 +347,9 @@ Decisions not fixed by the specification
   request. A tracker that keeps its request high gets no further window.
 * A window opened by ``dfi_ctrlupd_req`` also carries the commands of an
   oscillator read, because the engines see one grant per channel.
+* The grant is forced open on every channel during a job rather than on the
+  handed-over channels only, because the unit does not know which channels
+  those are. A tracker step during a job is checked to be a gate step.
 * The timers count ``max(value, 1)`` cycles, so a zero setting means one
   cycle.
 * A ctrlupd request is served at most once.
