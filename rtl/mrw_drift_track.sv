@@ -251,7 +251,7 @@ module mrw_drift_track
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       request_held[ch] = (meas_q[ch].phase != MEAS_IDLE) || chan_q[ch].gate_req;
-      grant_lost[ch] = !dfi_eng_win_grant[ch] &&
+      grant_lost[ch] = request_held[ch] && !dfi_eng_win_grant[ch] &&
                        ({1'b0, chan_q[ch].grant_wait} >= {1'b0, grant_limit});
       write_pending[ch] = 1'b0;
       gate_pending[ch] = 1'b0;
