@@ -240,10 +240,17 @@ quantization stays below half a tap while ``n >= 2E``, so ``K >= 2E^2``.
 tap. A step is limited to four taps, so a drift faster than four
 taps per interval is not followed in one measurement.
 
+Tracking also covers the end of training. The closing pass hands each
+channel to gate tracking as soon as its gate is re-centred, so a gate moves
+with the drift while the later channels are re-centred, and the write DQ
+corrections of all channels come from one overlapped oscillator run at the
+end of the job. At ``dfi_init_complete`` a write DQ correction is therefore
+at most ``OSC_RUNTIME`` plus the reads of the other channels old (140
+cycles a channel in the default build of ``drift_residual``).
+
 The residual is measured by the ``drift_residual`` lines of the training
-list (``make test``) against a limit of 3 taps. Their figures, and the three
-builds that miss it at ``dfi_init_complete``, are in *Test plan*, section
-Training.
+list (``make test``) against a limit of 3 taps. Their figures are in *Test
+plan*, section Training.
 
 Checks
 ------
