@@ -118,7 +118,7 @@ unless stated.
 |---|---|---|---|
 | Initial training of one set point | at most 600,000 cycles | 215,113 cycles (`train_time`, P = 1); 190,637 to 422,878 over the 100 centring runs, median 292,150 | `make test`, `make centering` |
 | Trained centres within 2 taps of the true centre | 95% of 200 channels | 199 of 200 (99.5%); the miss is channel seed 100041 (write leveling, see known issues) | `make centering` |
-| Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | default build: write DQ 3.0, gate 2.5 taps (met); NUM_CH 4: 5.0 and 3.5; TAPS_PER_UI 256 at 4266 MT/s: 8.0 and 5.5; at 533 MT/s: 3.0 and 5.0 (missed, see known issues). Tracking alone from the end of training (`drift_follow`): write DQ 1, gate 2 taps in all four builds | `make test` (`drift_residual`, `drift_follow`) |
+| Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | write DQ and gate, worst over the run: default build 3.0 and 2.5 taps, NUM_CH 4 3.0 and 2.5, TAPS_PER_UI 256 at 533 MT/s 1.0 and 2.5 (met); TAPS_PER_UI 256 at 4266 MT/s write DQ 5.0 (missed, see known issues), gate 2.5. Tracking alone from the end of training (`drift_follow`): write DQ 1, gate 2 taps in all four builds | `make test` (`drift_residual`, `drift_follow`) |
 | Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst for engine and response-filter upsets, 3 for store flips | `make test` (`fault_*` lines) |
 | Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -47.5 ps worst, 75 failing endpoints (missed, see known issues) | `make synth` |
 | Cells and area of the default build | | 112,605 cells (17,278 registers), 17,480 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
@@ -135,18 +135,20 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
   endpoints (from the safe-state fault flop into the eye-search units, and in the APB
   register file), after two rounds of RTL fixes. The failing set moves between runs.
 - The drift residual target (3 taps from `dfi_init_complete` on, with the drift running
-  through training) is met in the default build only (`drift_residual`, seeds 2, 3 and 5
-  are expected failures). At NUM_CH 4 write DQ is 5.0 and gate 3.5 taps off, at
-  TAPS_PER_UI 256 and 4266 MT/s 8.0 and 5.5, at TAPS_PER_UI 256 and 533 MT/s the gate
-  5.0. Every worst figure falls at `dfi_init_complete`: the closing pass serves the
-  channels one after another, so the first channels lag by the drift during the rest of
-  the pass until tracking takes it up (within 2.5 taps of gate). At TAPS_PER_UI 256 and
-  4266 MT/s the write eye search itself leaves 3 to 4 taps, which oscillator tracking
-  cannot see. Two closing-pass designs were tried (gate re-centre over one UI, then two).
+  through training) is missed for write DQ at TAPS_PER_UI 256 and 4266 MT/s: 5.0 taps
+  over the run and 4.0 at `dfi_init_complete` (`drift_residual` seed 3). The write eye
+  search leaves 3 to 4 taps there, which oscillator tracking cannot see because it
+  follows only changes of the delay. The gate of that build and both trims of the other
+  three builds meet the target since the closing pass hands each re-centred channel to
+  gate tracking and corrects every channel's write DQ from one oscillator run at its end.
+- The `drift_step` proof has not been run since the gate request and the closing-pass
+  handover were added to the tracker, and its harness leaves the two handover inputs
+  undriven, so the gate request is checked in simulation only (`gate_phyupd`,
+  `gate_phyupd_withhold`).
 - Trained centres at TAPS_PER_UI 256 and 4266 MT/s can lie 3 to 4 taps from the true
   centre (`rate_switch` seed 2, an expected failure, and `train_full` seed 28). The
   centring target is measured in the default build only.
-- A training at TAPS_PER_UI 256 and 4266 MT/s under drift took 777,027 cycles, above
+- A training at TAPS_PER_UI 256 and 4266 MT/s under drift took 776,045 cycles, above
   the 600,000-cycle budget that the requirements set for the default build.
 - Write leveling can lock onto the next clock period's transition when jitter gives that
   high run more coarse points (1 of 200 channels in `make centering`); the reference
