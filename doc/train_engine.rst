@@ -105,6 +105,7 @@ OP_CH_FIRST      25   back to channel 0
 OP_FIX_START     26   check and convert the count against the scratch word (OSC_BASE)
 OP_FIX_WB        27   write every unit's word moved by the correction, when one is due
 OP_EYE_RECENTER  28   start the eye search with fine scans around the unit defaults
+OP_TRACK_ON      29   hand the channel to gate tracking for the rest of the job
 ================ ==== ====================================================================
 
 Routines
@@ -140,15 +141,16 @@ Address   Label             Routine
 96-103    ``L_OSC``         OSC: OSC_START, OSC_RUNTIME wait, MRR OSC_LSB, MRR OSC_MSB,
                             ``{1, count}`` to slot 24
 104       ``L_CH_NEXT``     next channel, or on to the closing pass
-105-130   ``L_CLOSE``       closing pass when OSC is on, per channel: read slot 17 of every lane,
+105-120   ``L_CLOSE``       closing pass when OSC is on, per channel: read slot 17 of every lane,
                             the three RDQCAL MRWs, pattern load, re-centre search with
-                            GATE_PROBE probes, centres to slot 17, read slot 24 and the WR_DQ
-                            words, OSC_START, OSC_RUNTIME wait, the two MRRs, correction, moved
+                            GATE_PROBE probes, centres to slot 17, hand-over to gate tracking
+121-138   ``L_CLOSE_OSC``   OSC_START to every channel, OSC_RUNTIME wait, then per channel:
+                            read slot 24 and the WR_DQ words, the two MRRs, correction, moved
                             WR_DQ words, ``{1, count}`` to slot 24; then job end
-132-138   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, a
+140-146   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, a
                             SETTLE wait, then the closing pass from ``L_CLOSE``
-140-141   ``L_DRIFT_START`` OSC_START, done pulse
-142-146   ``L_DRIFT_READ``  read slot 24 and slot 19 of every lane, MRR OSC_LSB, MRR OSC_MSB,
+148-149   ``L_DRIFT_START`` OSC_START, done pulse
+150-154   ``L_DRIFT_READ``  read slot 24 and slot 19 of every lane, MRR OSC_LSB, MRR OSC_MSB,
                             done pulse
 ========= ================= ===================================================================
 
@@ -253,8 +255,12 @@ WR_2D keeps that word in the scratch word for the MRW that follows.
 Closing pass
 ~~~~~~~~~~~~
 
-The closing pass runs inside the OSC step of each channel, so the step timer
-and bit 7 of the step error cover it. It sends the three RDQCAL MRWs again
+The closing pass runs as OSC steps, one for the re-centre of each channel,
+one for the OSC_START commands and their wait, and one for the read and
+correction of each channel, so the step timer and bit 7 of the step error
+cover it. OP_TRACK_ON follows the write-back of each channel's re-centred
+gate words and pulses ``seq_drift_track_on`` with the channel in the cycle
+in which the last of those words is on the trim write port. It sends the three RDQCAL MRWs again
 before the re-centre, because a restore job or a training without the read
 steps has not set the calibration pattern in the DRAM. ``mrw_seq_osc_fix`` starts two
 restoring dividers (``mrw_osc_div``) on ``K * 256 / n`` and ``K * 256 / b``
