@@ -360,10 +360,12 @@ against the device model.
 ========================================== ============================ ================
 Training list line                         Setting                      DFI cycles
 ========================================== ============================ ================
-``train_time mrw_tb 1``                    every step, P = 1            215,113
+``train_time mrw_tb 1``                    every step, P = 1            214,844
 ``train_full mrw_tb 3 +PASSES=3``          every step, P = 3, S = 8     278,903
 ``train_full mrw_tb 6`` (4 channels x 4)   every step                   694,536
 ========================================== ============================ ================
 
 The figures are from ``dfi_init_start`` to ``dfi_init_complete``, closing
-pass included, with ``cmd_req_ready`` high 60% of the cycles.
+pass included, with ``cmd_req_ready`` high 60% of the cycles. The two
+``train_full`` figures were measured before the closing pass measured the
+oscillators of all channels together, and have not been measured since.
