@@ -74,7 +74,10 @@ drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
   channels (each channel starts, waits its run time and reads on its own), a restoring
   divider, plausibility window and baseline flag, lane steps clamped to 4 taps, phyupd
   time-out, retry and counter, a registered ctrlupd acknowledge with a pending step,
-  and read-gate tracking with one pending step per lane. The reference model predicts
+  and read-gate tracking with one pending step per lane, which asks for a phyupd window
+  of its own once a step has waited `OSC_CFG.GATE_WAIT` cycles. The closing pass of a
+  job hands each re-centred channel to gate tracking and ends with one overlapped
+  oscillator correction of all channels. The reference model predicts
   every oscillator and gate step, and a scoreboard checks each lane operation on the
   trim bus in every drift test.
 - The shadow banks run on the SRAM macro's model in the simulator at every bank size
@@ -172,8 +175,6 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
   single-step lines and the shorter trainings of the other lists.
 - The reference model does not model step-limit stops or safe-state aborts inside a
   training job.
-- Gate steps never raise a phyupd request; without oscillator tracking they wait for a
-  ctrlupd window.
 - The device model keeps the gate window in taps at every data rate, where a real
   window follows read latency and preamble in clock periods.
 - The tests that reach into the shadow banks by backdoor (scrub, store-fault and
