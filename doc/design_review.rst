@@ -9,6 +9,11 @@ testbench added DR-22 to DR-28. The plan and the specification carry every
 fix up to DR-28. DR-29 comes from a synthesis run at the slow corner, and the
 specification carries its fix. The last column names the test or run that
 shows the fix, or says that none does yet.
+testbench added DR-22 to DR-28. DR-29 and DR-30 come from the
+drift-residual figures of the wider builds and from the requirement that
+the read gate be tracked continuously. The plan and the specification carry
+every fix up to DR-28, and the specification carries DR-29 and DR-30. The last column names the test or run that shows the fix,
+or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -172,6 +177,14 @@ shows the fix, or says that none does yet.
      - After an upset of one response-filter copy the copies stay apart until traffic, so a fault clear latches the fault again, and an owed count on a quiet channel needs a block reset.
      - A clear that meets a lockstep difference drains every channel, resets both filter copies two cycles apart and only then clears the fault.
      - ``fault_filter_a``, ``fault_filter_b`` extended to clear after every upset and retrain every channel against the reference model, with no block reset; not yet in this form
+     - The closing pass serves the channels one after another, and a channel is not tracked between its own closing pass and ``dfi_init_complete``, so at NUM_CH 4 and at TAPS_PER_UI 256 the first channels start traffic 5 to 8 taps off.
+     - The closing pass re-centres every gate first and hands each channel to gate tracking at once, whose steps land as training-time deltas until the job ends. The oscillators of all channels are then measured together and every write DQ correction is written just before the job ends.
+     - ``drift_residual`` in the default, NUM_CH 4 and TAPS_PER_UI 256 builds (4266 and 533 MT/s)
+   * - DR-30
+     - medium
+     - Gate steps never raise a phyupd request, so with oscillator tracking off a pending gate step waits for a ctrlupd window that the controller may never open.
+     - A gate step that has waited ``OSC_CFG.GATE_WAIT`` cycles raises the channel's phyupd request, under the time-out, retry and counter rules of the oscillator's request.
+     - ``gate_phyupd`` (ctrlupd never raised, oscillator tracking off, every gate step applied within the bound plus the grant time), ``gate_phyupd_withhold`` (request withheld past its time-out)
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free
