@@ -5,6 +5,7 @@ module mrw_lockstep_fv
     parameter  int unsigned NUM_CH       = 1,
     parameter  int unsigned LANES_PER_CH = 1,
     parameter  int unsigned TAPS_PER_UI  = 32,
+    parameter  int unsigned STATE_W      = 1,  // flop bits of one side, set by the proof script
     localparam int unsigned LANES        = NUM_CH * LANES_PER_CH,
     localparam int unsigned BEAT_W       = 64 * LANES_PER_CH
 ) (
@@ -31,7 +32,13 @@ module mrw_lockstep_fv
     input logic                    cmd_rsp_last,
     input logic       [BEAT_W-1:0] cmd_rsp_data,
     input logic       [ LANES-1:0] phy_gate_early,
-    input logic       [ LANES-1:0] phy_gate_late
+    input logic       [ LANES-1:0] phy_gate_late,
+
+    // The proof script takes these two out of the port list and connects state_a to
+    // every flop of engine A and filter copy A, state_b to the flop of the same name
+    // in side B. Left as inputs, they are free and the equality fails.
+    input logic [STATE_W-1:0] state_a,
+    input logic [STATE_W-1:0] state_b
 );
 
   // RESET AT THE FIRST STEP
@@ -126,6 +133,31 @@ module mrw_lockstep_fv
       .filt_regs_drain_ch     (filt_regs_drain_ch),
       .ls_safe_mismatch       (ls_safe_mismatch)
   );
+
+  // HISTORY OF SIDE A
+  logic [STATE_W-1:0] state_a_d1_q;
+  logic [STATE_W-1:0] state_a_d2_q;
+
+  always_ff @(posedge clk) begin
+    state_a_d1_q <= state_a;
+    state_a_d2_q <= state_a_d1_q;
+  end
+
+  // Side B leaves reset on the third edge after rst_n rises, as the RTL's synchronizer.
+  logic [1:0] released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      released_q <= {released_q[0], 1'b1};
+    end
+  end
+
+  // SIDE B IS SIDE A TWO CYCLES LATE
+  always_comb begin
+    if (released_q[1]) assert (state_b == state_a_d2_q);
+  end
 
   // COMPARATOR QUIET
   always_comb begin
