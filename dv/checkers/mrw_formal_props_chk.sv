@@ -9,7 +9,8 @@ module mrw_formal_props_chk
     parameter  int unsigned TAPS_PER_UI  = 64,
     // cycles from an uncorrectable word landing to its report
     localparam int unsigned UE_LIMIT     = 4,
-    localparam int unsigned POS_W        = 17
+    localparam int unsigned POS_W        = 17,
+    localparam int unsigned WORDS        = LANE_WORDS * LANES_PER_CH + CH_WORDS
 ) (
     input logic clk,
     input logic rst_n_sync,
@@ -36,6 +37,7 @@ module mrw_formal_props_chk
     /* verilator lint_off UNUSEDSIGNAL */  // only the valid bit is checked
     input ue_report_t               drv_safe_active_ue,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [NUM_CH-1:0][WORDS-1:0] drv_word_bad,  // double error or poisoned
 
     // TRIM BUS
     input logic [NUM_CH-1:0][            15:0]                        trim_ca_dly,
@@ -45,6 +47,17 @@ module mrw_formal_props_chk
     input logic [NUM_CH-1:0][LANES_PER_CH-1:0][DQ_PER_LANE-1:0][15:0] trim_rd_dq,
     input logic [NUM_CH-1:0][LANES_PER_CH-1:0][DQ_PER_LANE-1:0][15:0] trim_wr_dq
 );
+
+  // Word number of a slot in the driver: lane 0 holds its lane words and the channel
+  // words, every other lane its lane words.
+  function automatic int unsigned word_of(input logic [SLOT_W-1:0] slot);
+    int unsigned lane;
+    int unsigned offset;
+    lane   = int'(slot[SLOT_W-1:5]);
+    offset = int'(slot[4:0]);
+    if (lane == 0) return offset;
+    return LANE_WORDS + CH_WORDS + (lane - 1) * LANE_WORDS + offset;
+  endfunction
 
   // LOCKSTEP COPIES MATCH
   a_lockstep_match :
@@ -208,6 +221,17 @@ module mrw_formal_props_chk
         bad_q && age_q >= 3'(UE_LIMIT) |-> reported_q || drv_safe_active_ue.valid)
     else $error("uncorrectable active word of channel %0d not reported", ch);
 
+    // The two invariants that close the proof by induction
+    a_ue_word_bad :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        bad_q |-> drv_word_bad[ch][word_of(bad_slot_q)])
+    else $error("tracked word of channel %0d no longer reads as bad in the driver", ch);
+
+    a_ue_report_next :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        bad_q && age_q != '0 |-> drv_safe_active_ue.valid)
+    else $error("uncorrectable active word of channel %0d not reported the next cycle", ch);
+
     // A DELTA MOVES A DELAY BY AT MOST FOUR TAPS
     localparam int unsigned DELAYS = LANES_PER_CH * (DQ_PER_LANE + 1);
     localparam logic signed [POS_W-1:0] MAX_STEP = 4;
@@ -274,6 +298,7 @@ bind mrw_top mrw_formal_props_chk #(
     .store_drv_bulk_slot (store_drv_bulk_slot),
     .store_drv_bulk_cw   (store_drv_bulk_cw),
     .drv_safe_active_ue  (drv_safe_active_ue),
+    .drv_word_bad        (u_trim_driver.word_bad),
     .trim_ca_dly         (trim_ca_dly),
     .trim_wl_dqs         (trim_wl_dqs),
     .trim_gate           (trim_gate),

@@ -148,6 +148,30 @@ module mrw_active_ue_fv
     if (bad_q && age_q >= 3'(UE_LIMIT)) assert (reported_q || drv_safe_active_ue.valid);
   end
 
+  // INDUCTIVE STRENGTHENING
+  // The tracked word reads as bad in the driver (double error or poison flag) for as
+  // long as it is tracked, and the registered report is up from the next cycle on.
+  function automatic int unsigned word_of(input logic [SLOT_W-1:0] slot);
+    int unsigned lane;
+    int unsigned offset;
+    lane   = int'(slot[SLOT_W-1:5]);
+    offset = int'(slot[4:0]);
+    if (lane == 0) return offset;
+    return LANE_WORDS + CH_WORDS + (lane - 1) * LANE_WORDS + offset;
+  endfunction
+
+  logic watch_bad;
+
+  assign watch_bad = u_trim_driver.word_bad[0][word_of(watch_slot)];
+
+  always_comb begin
+    if (bad_q) assert (watch_bad);
+  end
+
+  always_comb begin
+    if (bad_q && age_q != '0) assert (drv_safe_active_ue.valid);
+  end
+
   // TRIM BUS HOLDS
   // The bus takes a word's value one cycle after the word, so the output of the
   // watched word must not move in the cycle after the word held bad data.
