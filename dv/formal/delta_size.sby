@@ -1,10 +1,10 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 7
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 7
 
