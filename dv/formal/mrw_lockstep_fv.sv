@@ -143,7 +143,8 @@ module mrw_lockstep_fv
     state_a_d2_q <= state_a_d1_q;
   end
 
-  // Side B leaves reset on the third edge after rst_n rises, as the RTL's synchronizer.
+  // Side B is out of reset once rst_n has been high over two edges, as behind the
+  // RTL's synchronizer.
   logic [1:0] released_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
