@@ -135,29 +135,25 @@ module mrw_lockstep_fv
   );
 
   // HISTORY OF SIDE A
+  // Reset loads the history with side A's own flops, which hold their reset values
+  // then. Side B is in reset for the first two cycles after the release, so the
+  // equality holds in every cycle and needs no guard.
   logic [STATE_W-1:0] state_a_d1_q;
   logic [STATE_W-1:0] state_a_d2_q;
 
-  always_ff @(posedge clk) begin
-    state_a_d1_q <= state_a;
-    state_a_d2_q <= state_a_d1_q;
-  end
-
-  // Side B is out of reset once rst_n has been high over two edges, as behind the
-  // RTL's synchronizer.
-  logic [1:0] released_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      released_q <= '0;
+      state_a_d1_q <= state_a;
+      state_a_d2_q <= state_a;
     end else begin
-      released_q <= {released_q[0], 1'b1};
+      state_a_d1_q <= state_a;
+      state_a_d2_q <= state_a_d1_q;
     end
   end
 
   // SIDE B IS SIDE A TWO CYCLES LATE
   always_comb begin
-    if (released_q[1]) assert (state_b == state_a_d2_q);
+    assert (state_b == state_a_d2_q);
   end
 
   // COMPARATOR QUIET
