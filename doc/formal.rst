@@ -9,6 +9,11 @@ port freely, asserts reset in the first step, and states the invariant
 over the unit's documented ports as an immediate assertion. Assumptions are
 added only where an input must be legal, and each one is listed below.
 
+Where an invariant over the ports is not inductive, the wrapper adds the
+internal invariants that make it so, and these are proved in the same task.
+The lockstep wrapper compares the whole state of the two sides, and the decode
+wrapper reads the driver's bad-word flags.
+
 The same invariants are written as concurrent assertions in
 ``mrw_formal_props_chk``, which is bound into ``mrw_top`` and reads the wires
 that connect those units. It is compiled into every top-level simulation.
@@ -43,9 +48,9 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - ``mrw_lockstep``
      - T = 32
      - smtbmc bitwuzla
-     - bounded, depth 14 (13 cycles after reset)
+     - k-induction, k = 4, unbounded
      - pass
-     - 83
+     - 406
      - ``make formal``
    * - Trim bus changes only two cycles after a granted cause
      - ``mrw_trim_driver``
@@ -53,16 +58,16 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - k-induction, k = 3, unbounded
      - pass
-     - 15
+     - 16
      - ``make formal``
    * - Uncorrectable active word reported within 4 cycles and held off the
        trim bus
      - ``mrw_trim_driver``
      - T = 32
      - smtbmc bitwuzla
-     - bounded, depth 10
+     - k-induction, k = 2, unbounded
      - pass
-     - 78
+     - 14
      - ``make formal``
    * - Every single flip corrected, every double flip flagged
      - ``mrw_secded_enc``, ``mrw_secded_dec``
@@ -70,7 +75,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - exhaustive, combinational
      - pass
-     - 13
+     - 24
      - ``make formal``
    * - Gate step within -4 to +4 taps
      - ``mrw_drift_track``
@@ -78,7 +83,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 4
+     - 5
      - ``make formal``
    * - Engine delta step within -4 to +4 taps
      - ``mrw_train_engine``
@@ -86,34 +91,55 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 24
+     - 56
      - ``make formal``
    * - A delta moves a delay by at most 4 taps
      - ``mrw_trim_driver``
      - T = 32
      - smtbmc bitwuzla
-     - bounded, depth 7
+     - k-induction, k = 2, unbounded
      - pass
-     - 37
+     - 11
      - ``make formal``
 
 The times come from one run of ``make formal JOBS=2`` on a shared machine
-with a load average near 20 on 8 cores, so they are upper figures, and every
-cover task reached its covers. The lockstep bound is 14 steps. At 24 steps,
-the bound before the engine grew its Vref search and per-bit steps, the task
-did not finish within the 540 s limit of one task (no failure in steps 0 to
-16); at 14 steps it passes in 83 s on its own.
+with a load average between 30 and 50 on 8 cores, so they are upper figures,
+and every cover task reached its covers (lockstep 175 s, window 16 s, decode
+7 s, delta 10 s, drift step 234 s, engine step 78 s). An earlier run of the
+target, at a load average near 60 with the machine's memory used up and
+before the last change to the lockstep wrapper, ran past the 540 s limit in
+the lockstep proof and in the drift-step cover task.
 
 Properties
 ----------
 
 Lockstep
   ``ls_safe_mismatch`` is never 1 after reset, with every input of the
-  lockstep wrapper free: the engines' inputs and the raw command responses,
-  which reach the two response filter copies (one a side) as they reach the
-  engines. The proof is bounded at 14 steps. Within them the engines issue commands
-  (covered at step 8), but no training trim write is reached, so the later steps of a
-  training job are checked only by simulation.
+  lockstep wrapper free, reset included: the engines' inputs and the raw
+  command responses, which reach the two response filter copies (one a side)
+  as they reach the engines. The proof is unbounded, so it covers a training
+  job at any distance from reset, which the former bounded proof (14 steps)
+  did not reach.
+
+  The invariant that carries it is that side B's whole state equals side A's
+  state of two cycles before, from the cycle in which side B leaves reset.
+  Side A is engine A and filter copy A, side B their copies, and the state is
+  every flop in them. The wrapper keeps a two-deep history of side A's state
+  and asserts the equality in every cycle. Reset loads the history with side
+  A's flops, which hold their reset values then, and the RTL's synchronizer
+  keeps side B in reset for two cycles after the release, so the equality
+  needs no guard. Both sides are the same logic on the same inputs two cycles
+  apart, so the equality is inductive. Together with the comparator's own
+  delay line it closes at k = 4.
+
+  The wrapper does not list the flops. ``dv/formal/side_state.py`` runs inside
+  the proof script on the flattened design, pairs every flop under engine A
+  and filter A with the flop of the same name under engine B and filter B, and
+  writes the Yosys commands that connect the wrapper's ``state_a`` and
+  ``state_b`` to them in the same order. It stops with an error when a flop
+  has no twin of the same type and parameters, when a memory sits in a side,
+  or when no flops are found, so added or renamed flops are taken up on the
+  next run and never left out silently.
 
 Update windows
   A change of any trim-bus output between two cycles must have, two cycles
@@ -137,11 +163,21 @@ Decode or safe state
   specification. The SECDED proof covers the decoder itself for every data
   value and every pair of flipped bits.
 
+  Two invariants make the proof inductive. While the word is tracked, the
+  driver's ``word_bad`` flag of that word is set (a double error, or the
+  poison flag that follows it), and from the second tracked cycle on the
+  registered report ``drv_safe_active_ue.valid`` is high. The wrapper finds
+  the word from the slot with the driver's numbering (lane 0 holds its lane
+  words and the channel words).
+
 Drift step
   Every valid ``eng_drv_delta`` of the drift tracker and of a whole training
   engine has a step of -4 to +4. At the trim driver, a delta that is the only
   cause in its cycle moves each write DQ delay and each gate delay on the bus by
-  at most 4 taps, measured as linear position ``ui * T + tap``.
+  at most 4 taps, measured as linear position ``ui * T + tap``. The delta
+  wrapper needs no added invariant. Since the driver poisons an uncorrectable
+  word and drops a delta on its lane, the bus value and the word it came from
+  agree whenever a delta can land, and k-induction closes at k = 2.
 
 Assumptions
 -----------
@@ -156,13 +192,20 @@ Assumptions
 * Delta proof: engine steps are within -4 to +4. Delay words whose tap field
   is not below ``T`` are not checked, because only an illegal write makes
   them. Bulk codewords are free, uncorrectable ones included.
+* Lockstep proof: every undefined value of the RTL (an ``x``, such as a read
+  past the end of an array) is tied to zero. Left free, such a value is drawn
+  anew in each copy, and the induction found a state in which one channel
+  index past ``NUM_CH`` (``grant_lost[job_idx]`` in the drift tracker) gave
+  the two sides different values. One netlist resolves an ``x`` the same way
+  in both copies, so the proof holds for a netlist in which every ``x``
+  becomes zero, which is narrower than the RTL's meaning.
 
 Known issues
 ------------
 
 * The decode wrapper first failed because it counted a bulk word as landed
   while the safe state held the driver frozen, and the driver drops bulk words
-  then. With that case taken out of the wrapper the bounded proof passes. The
+  then. With that case taken out of the wrapper the proof passes. The
   4-cycle bound is our own choice, well inside the 64-cycle safe-state budget.
 * A delta applied to a word that held an uncorrectable codeword moved that
   delay on the bus by 19 taps, with a step of 0, in a counterexample of the
@@ -171,13 +214,25 @@ Known issues
   proof runs without the correctable-data assumption it needed before.
 * PDR ran for more than 15 minutes without a result on the window, decode and
   delta wrappers, and the window was then proved by k-induction instead.
-  k-induction with k = 4 failed in the induction step for the decode and delta
-  wrappers, so those two stay bounded.
+  Before the poison flags, k-induction with k = 4 failed in the induction
+  step for the decode and delta wrappers. On the current driver both close at
+  k = 2, the decode wrapper with the two invariants above.
+* The lockstep proof ties undefined values to zero (see the assumptions).
+  With them free, a bounded run from reset passed to 14 steps, but the
+  induction does not close.
+* The whole-state equality of the lockstep proof has no simulation twin. The
+  checker would need the list of every flop of both sides, which only the
+  proof script builds. Simulation checks the comparator output
+  (``a_lockstep_match``), which also compares the state signatures that each
+  side folds into its outputs.
+* The lockstep proof is the slowest task. Its two Yosys passes (one to list
+  the flops, one to build the model) and its induction step each take minutes
+  on a loaded machine, so it can run past the 540 s limit of one task.
 
 Simulation
 ----------
 
-The bound checker runs in every test of the ``mrw_tb`` testbench. Its four
+The bound checker runs in every test of the ``mrw_tb`` testbench. Its
 assertions, with the same conditions as the wrappers, are:
 
 ============================ ==================================================
@@ -189,12 +244,14 @@ Assertion                    Checks
                              cycles earlier
 ``a_active_ue_reported``     an uncorrectable bulk word is reported within 4
                              cycles
+``a_ue_word_bad``,           the tracked word reads as bad in the driver, and
+``a_ue_report_next``         the report is up from the cycle after it landed
 ``a_step_range``,            every delta step is -4 to +4, and a delta moves
 ``a_delta_size``             each delay by at most 4 taps
 ============================ ==================================================
 
 The simulation forms differ from the wrappers in one detail. A simulation
-cannot choose one slot for the whole run, so the decode check follows the
+cannot choose one slot for the whole run, so the decode checks follow the
 latest uncorrectable bulk word of each channel. The bus side of the poisoned
 word is checked in simulation by the trim driver's own checker, for every
 word.
@@ -203,3 +260,10 @@ We ran the 44 ``mrw_tb`` lines of the test list, with the checker compiled
 in, through the simulator, and all 44 passed with no assertion of the checker
 firing. A copy of the checker with the window latency set one cycle short
 fired in ``gate_train``, so the assertions are evaluated.
+
+The two decode invariants were added later. We ran ``fault_store_double``
+(seed 1), ``poison_delta`` (seed 3, one channel and one lane),
+``scrub_double`` (seed 2) and ``fault_engine_a`` (seed 1) with them in the
+simulator, and none fired. A copy of the checker with both conditions
+negated fired in ``fault_store_double``. They were not run under Verilator.
+The rest of the test list was not rerun for them.

@@ -123,7 +123,7 @@ unless stated.
 | Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -47.5 ps worst, 75 failing endpoints (missed, see known issues) | `make synth` |
 | Cells and area of the default build | | 112,605 cells (17,278 registers), 17,480 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
 | RTL line and branch coverage | 90% each | 95.98% of lines, 96.99% of branches over every list but the training-step and parameter-range lists (exclusions in `dv/coverage/exclusions`) | `make coverage` |
-| Invariants proved | four invariants | lockstep (bounded, depth 14), window (k-induction), decode and poisoned words (bounded, depth 10), drift step (unbounded), delta size (bounded, depth 7), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
+| Invariants proved | four invariants | lockstep (k-induction, k = 4), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (unbounded), delta size (k-induction, k = 2), SECDED (exhaustive), all unbounded; see `doc/formal.rst` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor; M34 left the table when its line was rewritten | `make mutants` |
 | Test suite | all pass | 270 lines, 327 runs with the Verilator ones: 323 passed, 4 expected failures (`drift_residual` seeds 2, 3, 5 and `rate_switch` seed 2, see known issues) | `make test` |
 
@@ -158,9 +158,10 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
 - After an upset of one response filter copy, the two copies can stay apart until
   traffic brings them together again, so a fault clear before then latches the fault
   again, and some upsets (an owed count on a quiet channel) need a block reset.
-- The lockstep proof is bounded at 14 steps; at 24 steps it no longer finishes within
-  the task limit. The drift-step proof runs at one channel, so overlapped measurements
-  are checked in simulation only.
+- The lockstep proof holds for a netlist in which every undefined RTL value is zero in
+  both copies; with them free its induction does not close. Its whole-state invariant
+  has no simulation twin. The drift-step proof runs at one channel, so overlapped
+  measurements are checked in simulation only.
 - Mutants M41 and M44 are waived (the most allowed), each with its reason in
   `dv/mutants/dispositions.tsv`; no equivalence proof was run for either.
 - The coverage figure leaves out the training-step and parameter-range lists
