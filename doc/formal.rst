@@ -225,6 +225,10 @@ Known issues
   proof script builds. Simulation checks the comparator output
   (``a_lockstep_match``), which also compares the state signatures that each
   side folds into its outputs.
+* The pairing script finds a side's flops by the instance path in the flop's
+  cell name, which the slang front end gives every flop it creates. A flop
+  named any other way would be left out of the equality without an error. On
+  the current RTL every flop of the flattened wrapper carries such a name.
 * The lockstep proof is the slowest task. Its two Yosys passes (one to list
   the flops, one to build the model) and its induction step each take minutes
   on a loaded machine, so it can run past the 540 s limit of one task.
