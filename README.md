@@ -159,9 +159,10 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
   traffic brings them together again, so a fault clear before then latches the fault
   again, and some upsets (an owed count on a quiet channel) need a block reset.
 - The lockstep proof holds for a netlist in which every undefined RTL value is zero in
-  both copies; with them free its induction does not close. Its whole-state invariant
-  has no simulation twin. The drift-step proof runs at one channel, so overlapped
-  measurements are checked in simulation only.
+  both copies. With them free, its induction fails. Its whole-state invariant has no
+  simulation twin, and on a loaded machine the proof can run past the 540 s task limit
+  (406 s in the last `make formal`). The drift-step proof runs at one channel, so
+  overlapped measurements are checked in simulation only.
 - Mutants M41 and M44 are waived (the most allowed), each with its reason in
   `dv/mutants/dispositions.tsv`; no equivalence proof was run for either.
 - The coverage figure leaves out the training-step and parameter-range lists
