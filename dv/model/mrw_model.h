@@ -166,6 +166,7 @@ double mrw_model_true_center(int lo_lin, int hi_lin);
 enum { MRW_RSP_ENGINE = 0, MRW_RSP_STALE = 1, MRW_RSP_DROPPED = 2 };
 
 void mrw_model_rsp_reset(int step_limit);
+void mrw_model_rsp_limit(int step_limit);
 int mrw_model_rsp_check(long long cycle);
 void mrw_model_rsp_stop(long long cycle);
 void mrw_model_rsp_command(long long cycle, int ch, int op, int stale_now);

@@ -92,6 +92,7 @@ import "DPI-C" function int mrw_model_delta_word(input int word, input int step,
 // OWED RESPONSES
 // Beat judgement: 0 to the engines, 1 stale and discarded, 2 dropped with RSP_ERR.
 import "DPI-C" function void mrw_model_rsp_reset(input int step_limit);
+import "DPI-C" function void mrw_model_rsp_limit(input int step_limit);
 import "DPI-C" function int mrw_model_rsp_check(input longint cycle);
 import "DPI-C" function void mrw_model_rsp_stop(input longint cycle);
 import "DPI-C" function void mrw_model_rsp_command(input longint cycle, input int ch, input int op,

@@ -32,6 +32,12 @@ void mrw_model_rsp_reset(int step_limit)
         rsp.in_flight[ch] = -1;
 }
 
+/* STEP_LIMIT of the active set point changed, counts kept */
+void mrw_model_rsp_limit(int step_limit)
+{
+    rsp.step_limit = step_limit < 1 ? 1 : step_limit;
+}
+
 /* Give-up in this cycle: returns the lowest channel with a stale response plus one, or 0 */
 int mrw_model_rsp_check(long long cycle)
 {

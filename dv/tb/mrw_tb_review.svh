@@ -75,6 +75,152 @@
   end
 
   // ---------------------------------------------------------------------
+  // RESPONSE JUDGEMENT
+  // ---------------------------------------------------------------------
+  // Every port beat is judged by the reference model and checked against filter A: a beat
+  // the model passes reaches engine A one or two edges later, a dropped beat pulses
+  // RSP_ERR within three edges, and a stale beat does neither. Stops are taken from the
+  // filter's own inputs, so the model sees them in the same cycle as the block.
+  localparam int RJ_ENGINE = 0;
+  localparam int RJ_STALE = 1;
+  localparam int RJ_DROPPED = 2;
+
+  bit     rj_on;
+  bit     rj_abort_prev;
+  bit     rj_left_offer;  // command a step-limit stop left on offer, not yet taken
+  longint rj_engine_due[$];  // port edges of beats the model passes to the engines
+  longint rj_drop_last;  // port edge of the latest dropped beat
+  longint rj_drop_open;  // first dropped beat not yet followed by an RSP_ERR pulse, -1 none
+  longint rj_giveup_due;  // edge of the expected give-up pulse, -1 none
+  int     rj_giveup_ch;
+  longint rj_giveup_at;  // edge at which the model gave the stale responses up last
+  longint rj_stop_at;  // edge of the last stop
+  int     rj_count[3];  // beats passed, stale, dropped
+  int     rj_errors;
+  int     rj_last_judgement;
+  longint rj_last_beat;
+
+  function automatic void rj_fail(string msg);
+    rj_errors++;
+    if (rj_errors <= 10) fail({"response judgement: ", msg});
+  endfunction
+
+  always @(posedge clk) begin
+    if (rj_on && rst_n) begin
+      bit stop;
+      bit limit_stop;
+      int given_up;
+
+      // Give-up pulse against the model's give-up one edge before
+      if (dut.u_lockstep.u_filter_a.filt_regs_drain_timeout === 1'b1) begin
+        if (rj_giveup_due != cycle)
+          rj_fail($sformatf("give-up pulse at %0d, the model gives up at %0d", cycle,
+                            rj_giveup_due < 0 ? -1 : rj_giveup_due - 1));
+        else if (int'(dut.u_lockstep.u_filter_a.filt_regs_drain_ch) != rj_giveup_ch)
+          rj_fail($sformatf("give-up channel %0d, model %0d",
+                            dut.u_lockstep.u_filter_a.filt_regs_drain_ch, rj_giveup_ch));
+        rj_giveup_due = -1;
+      end else if (rj_giveup_due >= 0 && cycle >= rj_giveup_due) begin
+        rj_fail($sformatf("no give-up pulse at %0d", rj_giveup_due));
+        rj_giveup_due = -1;
+      end
+      given_up = mrw_model_rsp_check(cycle);
+      if (given_up > 0) begin
+        rj_giveup_due = cycle + 1;
+        rj_giveup_ch  = given_up - 1;
+        rj_giveup_at  = cycle;
+        $display("[%0d] model: stale responses given up, lowest channel %0d", cycle, given_up - 1);
+      end
+
+      // Stops
+      limit_stop = dut.u_lockstep.u_filter_a.eng_filt_job_done === 1'b1 &&
+          dut.u_lockstep.u_filter_a.eng_filt_job_status === JOB_TIMEOUT;
+      stop = limit_stop || (dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1 && !rj_abort_prev);
+      rj_abort_prev = dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1;
+      if (stop) begin
+        mrw_model_rsp_stop(cycle);
+        rj_stop_at = cycle;
+        if (limit_stop && cmd_req_valid === 1'b1 && cmd_req_ready !== 1'b1) rj_left_offer = 1;
+      end
+
+      // Commands
+      if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1) begin
+        bit stale_now;
+        stale_now = fault === 1'b1 || dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1 ||
+            limit_stop || rj_left_offer;
+        mrw_model_rsp_command(cycle, int'(cmd_req_ch), int'(cmd_req_op), int'(stale_now));
+        rj_left_offer = 0;
+      end
+
+      // Beats
+      if (dut.u_lockstep.u_filter_a.filt_eng_rsp_valid === 1'b1) begin
+        if (rj_engine_due.size() == 0 || cycle - rj_engine_due[0] > 2)
+          rj_fail($sformatf("engine A took a beat at %0d that the model does not pass", cycle));
+        else void'(rj_engine_due.pop_front());
+      end
+      while (rj_engine_due.size() > 0 && cycle - rj_engine_due[0] >= 2) begin
+        rj_fail($sformatf("beat of %0d passed by the model never reached engine A",
+                          rj_engine_due[0]));
+        void'(rj_engine_due.pop_front());
+      end
+      if (dut.u_lockstep.u_filter_a.filt_regs_rsp_err === 1'b1) begin
+        if (rj_drop_last < 0 || cycle - rj_drop_last > 3)
+          rj_fail($sformatf("RSP_ERR pulse at %0d without a beat the model drops", cycle));
+        rj_drop_open = -1;
+      end else if (rj_drop_open >= 0 && cycle - rj_drop_open > 3) begin
+        rj_fail($sformatf("beat of %0d dropped by the model set no RSP_ERR", rj_drop_open));
+        rj_drop_open = -1;
+      end
+      if (cmd_rsp_valid === 1'b1) begin
+        int judgement;
+        judgement = mrw_model_rsp_beat(cycle, int'(cmd_rsp_ch), int'(cmd_rsp_last === 1'b1));
+        rj_count[judgement]++;
+        rj_last_judgement = judgement;
+        rj_last_beat      = cycle;
+        if (judgement == RJ_ENGINE) rj_engine_due.push_back(cycle);
+        if (judgement == RJ_DROPPED) begin
+          rj_drop_last = cycle;
+          if (rj_drop_open < 0) rj_drop_open = cycle;
+        end
+      end
+    end
+  end
+
+  // Start judging at a point where nothing is owed, with the active set point's STEP_LIMIT
+  task automatic rj_start(int step_limit);
+    mrw_model_rsp_reset(step_limit);
+    rj_abort_prev = dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1;
+    rj_left_offer = 0;
+    rj_engine_due.delete();
+    rj_drop_last  = -1;
+    rj_drop_open  = -1;
+    rj_giveup_due = -1;
+    rj_giveup_at  = -1;
+    rj_stop_at    = -1;
+    rj_count      = '{0, 0, 0};
+    rj_on         = 1;
+  endtask
+
+  task automatic rj_stop(string what);
+    repeat (4) @(posedge clk);
+    rj_on = 0;
+    $display("[%0d] %s: %0d beats to the engines, %0d stale, %0d dropped, %0d judgement errors",
+             cycle, what, rj_count[RJ_ENGINE], rj_count[RJ_STALE],
+             rj_count[RJ_DROPPED], rj_errors);
+  endtask
+
+  initial begin
+    rj_on         = 0;
+    rj_errors     = 0;
+    rj_drop_last  = -1;
+    rj_drop_open  = -1;
+    rj_giveup_due = -1;
+    rj_giveup_at  = -1;
+    rj_stop_at    = -1;
+    rj_count      = '{0, 0, 0};
+  end
+
+  // ---------------------------------------------------------------------
   // SHADOW BANK PORTS
   // ---------------------------------------------------------------------
   logic [NUM_CH-1:0] rv_ram_en;
@@ -140,6 +286,7 @@
     hold  = give_up ? 3 * limit : limit + limit / 2;
     apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'(limit));
     apb_write(REG_IRQ_STATUS, 32'hFF);
+    rj_start(limit);
     $display("[%0d] responses held for %0d cycles after %0d probe commands, STEP_LIMIT %0d",
              cycle, hold, after, limit);
     dram.hold_after_commands(after, hold);
@@ -212,7 +359,9 @@
     // The next job of the set point must match the model exactly
     rv_watch = 0;
     apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd200000);
+    mrw_model_rsp_limit(200000);
     corner_train(f, 0, 32'h0);
+    rj_stop(give_up ? "owed_give_up" : "owed_stale");
     apb_read(REG_IRQ_STATUS, data);
     check_eq("IRQ_STATUS.RSP_ERR after the next job", longint'(data[6]), 0);
   endtask
@@ -271,6 +420,7 @@
     corner_boot(2);
     corner_train(0, 1, 32'h0);
     apb_write(REG_IRQ_STATUS, 32'hFF);
+    rj_start(200000);
 
     // Idle block, one- and two-beat responses
     beats = 0;
@@ -300,6 +450,7 @@
       join_none
     end
     corner_train(1, 0, NUM_CH > 1 ? 32'h40 : 32'h0);
+    rj_stop("rsp_unowed");
   endtask
 
   // Engines stopped between the two beats of a FIFO_WR: beat 1 with cmd_req_last comes before
@@ -323,6 +474,7 @@
     q_cmd.delete();
     trim_wr_allowed = 1;
     allowed_ops     = '1;
+    rj_start(200000);
     fx_hs_begin(1, $urandom_range(20, 3));
     seen  = 0;
     start = cycle;
@@ -374,6 +526,7 @@
     end
     fx_wait_complete("handshake stopped at a FIFO_WR");
     trim_wr_allowed = 0;
+    rj_stop("fifo_wr_abort");
   endtask
 
   // ---------------------------------------------------------------------
