@@ -1137,6 +1137,166 @@
     dut.u_lockstep_chk.fault_injected = 1'b0;
   endtask
 
+  // First access-phase edge of the latest APB transfer
+  longint rv_apb_access_at;
+  bit     rv_apb_access_prev;
+
+  always @(posedge clk) begin
+    bit access;
+    access = apb_psel === 1'b1 && apb_penable === 1'b1;
+    if (access && !rv_apb_access_prev) rv_apb_access_at = cycle;
+    rv_apb_access_prev = access;
+  end
+
+  initial begin
+    rv_apb_access_at   = -1;
+    rv_apb_access_prev = 0;
+  end
+
+  // Edge at which a table entry first holds its clean codeword, -1 when not by the limit.
+  // The write-back at the end of step cycle g shows here at edge g + 1.
+  // The first edge with irq high (only IRQ_ENABLE.SBE set) comes with it.
+  task automatic rv_wait_table_clean(int index, logic [15:0] value, longint limit,
+                                     output longint at, output longint irq_at);
+    at     = -1;
+    irq_at = -1;
+    while (cycle <= limit && (at < 0 || irq_at < 0)) begin
+      @(posedge clk);
+      if (at < 0 && ts_stored(index) === 22'(mrw_model_secded_encode(int'(value)))) at = cycle;
+      if (irq_at < 0 && irq === 1'b1) irq_at = cycle;
+    end
+  endtask
+
+  // Table scrub race: one hazard cycle of the three-stage table scrub step.
+  //   +HAZARD=write  APB write of the entry, first access phase in g + AT (0 to 3)
+  //   +HAZARD=read   APB read that corrects the entry, first access phase in g + AT (1, 2)
+  //   +HAZARD=row    single-bit error of an active-row default word, first seen in g
+  // The entry holds a single-bit error when the step reads it in cycle g. Expected values
+  // follow Scrubbing: the other access's value is kept, and the word is counted once.
+  task automatic rv_table_race(string hazard, int at);
+    localparam int TRIALS = 4;
+    int            period;
+    int            active;
+    int            target;
+    int            anchor;
+    int            distance;
+    int            lead;
+    longint        clean_at;
+    longint        irq_at;
+    longint        step_at;
+    longint        access_at;
+    logic   [15:0] value[TS_ENTRIES];
+    logic   [15:0] written;
+    logic   [31:0] data;
+    logic   [31:0] field;
+    logic   [31:0] expected;
+    reset_dut($urandom_range(6, 3));
+    wait_init_done();
+    apb_read(REG_STATUS, data);
+    active      = int'(data[10:8]);
+    apb_gap_max = 0;
+    period      = 3;
+    for (int i = 0; i < TS_ENTRIES; i++) begin
+      value[i] = 16'($urandom);
+      apb_write(ts_addr(i), {16'h0, value[i]});
+    end
+    apb_write(REG_SBE_COUNT, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    apb_write(REG_IRQ_ENABLE, 32'h20);
+    apb_write(REG_SCRUB_CFG, 32'(period));
+
+    // Latency from the call of a transfer to its first access phase
+    begin
+      longint called;
+      called = cycle;
+      apb_read(REG_ID, data);
+      lead = int'(rv_apb_access_at - called);
+      $display("APB first access phase %0d edges after the call", lead);
+    end
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      // Target entry and the entry whose step anchors the walk
+      if (hazard == "row") begin
+        target = MRT_ENTRIES + active * NUM_KINDS + $urandom_range(NUM_KINDS - 1);
+        anchor = $urandom_range(MRT_ENTRIES - 1);
+      end else begin
+        do target = $urandom_range(TS_ENTRIES - 1); while (!ts_seen_by_scrub(target));
+        anchor = target;
+      end
+      distance = (target - anchor + TS_ENTRIES) % TS_ENTRIES;
+      if (distance == 0) distance = TS_ENTRIES;
+
+      // Anchor: a single-bit error, and the edge its write-back shows
+      @(posedge clk);
+      #2;
+      ts_flip_now(anchor, 22'(1) << $urandom_range(21));
+      rv_wait_table_clean(anchor, value[anchor], cycle + 2 * TS_ENTRIES * period + 20, clean_at,
+                          irq_at);
+      if (clean_at < 0) begin
+        fail($sformatf("trial %0d: %s never written back by the scrub", trial, ts_name(anchor)));
+        return;
+      end
+      // Write-back at the end of g + 2 and the interrupt from g + 4 place the step alike
+      if (irq_at != clean_at + 1)
+        fail($sformatf("trial %0d: %s written back at edge %0d, irq at %0d, expected %0d", trial,
+                       ts_name(anchor), clean_at, irq_at, clean_at + 1));
+      step_at = clean_at - 3 + longint'(distance) * period;
+      if (step_at - cycle < 60) step_at += longint'(TS_ENTRIES) * period;
+      repeat (8) @(posedge clk);
+      apb_write(REG_SBE_COUNT, 32'h0);
+      apb_write(REG_IRQ_STATUS, 32'h1FF);
+
+      // The error in the target before its step reads it, or in the read cycle itself for
+      // the active row, whose decoder corrects it in that cycle
+      if (hazard == "row") begin
+        while (cycle < step_at - 1) @(posedge clk);
+      end else begin
+        while (cycle < step_at - 20) @(posedge clk);
+      end
+      #2;
+      ts_flip_now(target, 22'(1) << $urandom_range(21));
+      written = value[target];
+
+      if (hazard == "write" || hazard == "read") begin
+        while (cycle < step_at + at - lead) @(posedge clk);
+        if (hazard == "write") begin
+          written = 16'($urandom);
+          apb_write(ts_addr(target), {16'h0, written});
+          value[target] = written;
+        end else begin
+          apb_expect(ts_addr(target), {16'h0, written}, 32'hFFFF_FFFF, $sformatf(
+                     "trial %0d: APB read of %s in g + %0d", trial, ts_name(target), at));
+        end
+        access_at = rv_apb_access_at;
+        if (access_at - step_at != at) begin
+          fail($sformatf("stimulus: trial %0d first access phase in g + %0d, not g + %0d", trial,
+                         access_at - step_at, at));
+          return;
+        end
+      end
+      repeat (12) @(posedge clk);
+
+      // One correction counted, by whichever decoder kept it, and none by a dropped step
+      expected = 1;
+      if (hazard == "write") expected = at >= 3 ? 1 : 0;
+      apb_read(REG_SBE_COUNT, data);
+      field = ts_is_mrt(target) ? data[31:24] : data[23:16];
+      $display("[%0d] trial %0d: %s, %s in g + %0d, SBE_COUNT 0x%08h", cycle, trial,
+               ts_name(target), hazard, hazard == "row" ? 0 : at, data);
+      check_eq($sformatf("trial %0d: SBE_COUNT field of %s", trial, ts_name(target)),
+               longint'(field), longint'(expected));
+      if (ts_stored(target) !== 22'(mrw_model_secded_encode(int'(written))))
+        fail($sformatf("trial %0d: %s holds 0x%06h, expected the clean codeword of 0x%04h", trial,
+                       ts_name(target), ts_stored(target), written));
+      apb_expect(ts_addr(target), {16'h0, written}, 32'hFFFF_FFFF, $sformatf(
+                 "trial %0d: %s read back", trial, ts_name(target)));
+      apb_write(REG_SBE_COUNT, 32'h0);
+      apb_write(REG_IRQ_STATUS, 32'h1FF);
+    end
+    apb_gap_max = 3;
+    if (fault !== 1'b0) fail("fault during the table scrub race");
+  endtask
+
   // The tests run in a process of their own, as the fault tests do
   string rv_test;
   event  rv_test_go;
@@ -1154,7 +1314,13 @@
         "poison_wr_delta": rv_poison_wr_delta();
         "sbe_three":       rv_sbe_three();
         "scrub_sbe":       rv_scrub_sbe();
-        "scrub_race":      rv_scrub_race();
+        "scrub_race": begin
+          string hazard;
+          int    at;
+          if (!$value$plusargs("AT=%d", at)) at = 1;
+          if ($value$plusargs("HAZARD=%s", hazard)) rv_table_race(hazard, at);
+          else rv_scrub_race();
+        end
         "scrub_mirror_race": rv_scrub_mirror_race();
         "scrub_double":    rv_scrub_double();
         default:           fail($sformatf("unknown review test %s", rv_test));
