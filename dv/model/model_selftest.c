@@ -1396,7 +1396,9 @@ static void test_rsp(void)
     /*
      * A command taken while the fault is latched is stale at once; channel 1 and then
      * channel 0 turn stale, and the give-up 10 cycles after the last one names channel 0.
-     * A beat after it is judged by the cleared counts.
+     * Both channels drain from the give-up (g = 17). A beat in cycle 18 is consumed with
+     * RSP_ERR and keeps them draining through 28; a command taken then is not counted and
+     * moves the end to 30. From 31 a beat is judged by the counts, which are 0.
      */
     mrw_model_rsp_reset(10);
     mrw_model_rsp_command(3, 1, 8, 1);
@@ -1404,7 +1406,48 @@ static void test_rsp(void)
     expect_int("give-up early", mrw_model_rsp_check(16), 0);
     expect_int("give-up", mrw_model_rsp_check(17), 1);
     expect_int("cleared", mrw_model_rsp_stale(1), 0);
-    expect_int("late beat", mrw_model_rsp_beat(18, 1, 0), 2);
+    expect_int("draining", mrw_model_rsp_draining(1), 1);
+    expect_int("late beat", mrw_model_rsp_beat(18, 1, 0), 3);
+    expect_int("late beat rsp err", mrw_model_rsp_err(), 1);
+    expect_int("drain end", (int)mrw_model_rsp_drain_end(), 28);
+    expect_int("still draining at 20", mrw_model_rsp_check(20), 0);
+    mrw_model_rsp_command(20, 0, 1, 0);
+    expect_int("command in the drain not owed", mrw_model_rsp_owed(0), 0);
+    expect_int("drain end after the command", (int)mrw_model_rsp_drain_end(), 30);
+    expect_int("draining at 30", mrw_model_rsp_check(30), 0);
+    expect_int("drain through 30", mrw_model_rsp_draining(0), 1);
+    expect_int("drain over at 31", mrw_model_rsp_check(31), 0);
+    expect_int("left together", mrw_model_rsp_draining(0) + mrw_model_rsp_draining(1), 0);
+    expect_int("beat after the drain", mrw_model_rsp_beat(31, 1, 1), 2);
+
+    /*
+     * The example of Owed responses: give-up at g = 13 with L = 10. A late beat in g + L
+     * (23) is consumed and keeps the channel draining through g + 2L (33); a late beat in
+     * g + L + 1 (24) finds the drain over and is dropped.
+     */
+    mrw_model_rsp_reset(10);
+    mrw_model_rsp_command(3, 0, 1, 1);
+    expect_int("example give-up", mrw_model_rsp_check(13), 1);
+    expect_int("example g + L", mrw_model_rsp_check(23), 0);
+    expect_int("example beat in g + L", mrw_model_rsp_beat(23, 0, 1), 3);
+    expect_int("example drain through g + 2L", mrw_model_rsp_check(33), 0);
+    expect_int("example draining in g + 2L", mrw_model_rsp_draining(0), 1);
+    expect_int("example over in g + 2L + 1", mrw_model_rsp_check(34), 0);
+    expect_int("example not draining", mrw_model_rsp_draining(0), 0);
+    mrw_model_rsp_reset(10);
+    mrw_model_rsp_command(3, 0, 1, 1);
+    expect_int("example give-up again", mrw_model_rsp_check(13), 1);
+    expect_int("example g + L + 1", mrw_model_rsp_check(24), 0);
+    expect_int("example beat in g + L + 1", mrw_model_rsp_beat(24, 0, 1), 2);
+
+    /* Resynchronisation: every channel drains from the clear, owed counts forgotten */
+    mrw_model_rsp_reset(10);
+    mrw_model_rsp_command(2, 1, 1, 0);
+    mrw_model_rsp_drain_all(5);
+    expect_int("resync forgets owed", mrw_model_rsp_owed(1), 0);
+    expect_int("resync drains channel 0", mrw_model_rsp_draining(0), 1);
+    expect_int("resync beat", mrw_model_rsp_beat(9, 1, 1), 3);
+    expect_int("resync drain end", (int)mrw_model_rsp_drain_end(), 19);
 
     /* STEP_LIMIT 0 acts as 1 */
     mrw_model_rsp_reset(0);

@@ -163,7 +163,7 @@ int mrw_model_gate_final_writes(int lanes, int found, const int *center, const i
 double mrw_model_true_center(int lo_lin, int hi_lin);
 
 /* OWED RESPONSES */
-enum { MRW_RSP_ENGINE = 0, MRW_RSP_STALE = 1, MRW_RSP_DROPPED = 2 };
+enum { MRW_RSP_ENGINE = 0, MRW_RSP_STALE = 1, MRW_RSP_DROPPED = 2, MRW_RSP_DRAINED = 3 };
 
 void mrw_model_rsp_reset(int step_limit);
 void mrw_model_rsp_limit(int step_limit);
@@ -173,6 +173,10 @@ void mrw_model_rsp_command(long long cycle, int ch, int op, int stale_now);
 int mrw_model_rsp_beat(long long cycle, int ch, int last);
 int mrw_model_rsp_owed(int ch);
 int mrw_model_rsp_stale(int ch);
+int mrw_model_rsp_draining(int ch);
+long long mrw_model_rsp_drain_end(void);
+void mrw_model_rsp_drain_all(long long cycle);
+void mrw_model_rsp_clear(void);
 int mrw_model_rsp_err(void);
 
 /* SELFTEST */

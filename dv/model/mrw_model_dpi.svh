@@ -90,7 +90,8 @@ import "DPI-C" function int mrw_model_delta_word(input int word, input int step,
                                                  output int saturated);
 
 // OWED RESPONSES
-// Beat judgement: 0 to the engines, 1 stale and discarded, 2 dropped with RSP_ERR.
+// Beat judgement: 0 to the engines, 1 stale and discarded, 2 dropped with RSP_ERR, 3 consumed
+// by a drain with RSP_ERR.
 import "DPI-C" function void mrw_model_rsp_reset(input int step_limit);
 import "DPI-C" function void mrw_model_rsp_limit(input int step_limit);
 import "DPI-C" function int mrw_model_rsp_check(input longint cycle);
@@ -100,6 +101,10 @@ import "DPI-C" function void mrw_model_rsp_command(input longint cycle, input in
 import "DPI-C" function int mrw_model_rsp_beat(input longint cycle, input int ch, input int last);
 import "DPI-C" function int mrw_model_rsp_owed(input int ch);
 import "DPI-C" function int mrw_model_rsp_stale(input int ch);
+import "DPI-C" function int mrw_model_rsp_draining(input int ch);
+import "DPI-C" function longint mrw_model_rsp_drain_end();
+import "DPI-C" function void mrw_model_rsp_drain_all(input longint cycle);
+import "DPI-C" function void mrw_model_rsp_clear();
 import "DPI-C" function int mrw_model_rsp_err();
 
 // DRIFT AND GATE TRACKING

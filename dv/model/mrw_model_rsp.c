@@ -12,7 +12,10 @@ typedef struct {
     int owed[MAX_CH];
     int stale[MAX_CH];
     int in_flight[MAX_CH]; /* judgement of a response whose first beat has arrived, or -1 */
+    int drain[MAX_CH];
     long long last_stale;  /* cycle a response last turned stale */
+    long long drain_event; /* e: last give-up, beat or command of a draining channel */
+    int drain_limit;       /* STEP_LIMIT in cycle e */
     int rsp_err;
 } mrw_rsp_t;
 
@@ -23,11 +26,35 @@ static int op_has_response(int op)
     return op == 1 || op == 3 || op == 4 || op == 6 || op == 7 || op == 8;
 }
 
+static int any_drain(void)
+{
+    int ch;
+    for (ch = 0; ch < MAX_CH; ch++)
+        if (rsp.drain[ch])
+            return 1;
+    return 0;
+}
+
+static void drain_event(long long cycle)
+{
+    rsp.drain_event = cycle;
+    rsp.drain_limit = rsp.step_limit;
+}
+
+static void drain_enter(int ch)
+{
+    rsp.drain[ch] = 1;
+    rsp.owed[ch] = 0;
+    rsp.stale[ch] = 0;
+    rsp.in_flight[ch] = -1;
+}
+
 void mrw_model_rsp_reset(int step_limit)
 {
     int ch;
     memset(&rsp, 0, sizeof(rsp));
     rsp.step_limit = step_limit < 1 ? 1 : step_limit;
+    rsp.drain_limit = rsp.step_limit;
     for (ch = 0; ch < MAX_CH; ch++)
         rsp.in_flight[ch] = -1;
 }
@@ -38,11 +65,18 @@ void mrw_model_rsp_limit(int step_limit)
     rsp.step_limit = step_limit < 1 ? 1 : step_limit;
 }
 
-/* Give-up in this cycle: returns the lowest channel with a stale response plus one, or 0 */
+/*
+ * Drain end and give-up in this cycle: returns the lowest channel given up plus one, or 0.
+ * Draining channels leave together after cycle e + L, and a give-up starts a drain of every
+ * channel that still had a stale response.
+ */
 int mrw_model_rsp_check(long long cycle)
 {
     int lowest = -1;
     int ch;
+    if (any_drain() && cycle > rsp.drain_event + rsp.drain_limit)
+        for (ch = 0; ch < MAX_CH; ch++)
+            rsp.drain[ch] = 0;
     if (cycle - rsp.last_stale < rsp.step_limit)
         return 0;
     for (ch = mrw_build.num_ch - 1; ch >= 0; ch--)
@@ -51,8 +85,31 @@ int mrw_model_rsp_check(long long cycle)
     if (lowest < 0)
         return 0;
     for (ch = 0; ch < MAX_CH; ch++)
-        rsp.stale[ch] = 0;
+        if (rsp.stale[ch])
+            drain_enter(ch);
+    drain_event(cycle);
     return lowest + 1;
+}
+
+/* Fault clear with the two filter copies apart: every channel drains from this cycle */
+void mrw_model_rsp_drain_all(long long cycle)
+{
+    int ch;
+    for (ch = 0; ch < MAX_CH; ch++)
+        drain_enter(ch);
+    drain_event(cycle);
+}
+
+/* Both filter copies reset, as after the drain of a resynchronisation */
+void mrw_model_rsp_clear(void)
+{
+    int ch;
+    for (ch = 0; ch < MAX_CH; ch++) {
+        rsp.owed[ch] = 0;
+        rsp.stale[ch] = 0;
+        rsp.drain[ch] = 0;
+        rsp.in_flight[ch] = -1;
+    }
 }
 
 /* Stop by a step limit or safe-state entry: everything owed turns stale */
@@ -76,7 +133,13 @@ void mrw_model_rsp_stop(long long cycle)
 /* A command taken; stale_now when no engine waits for its response */
 void mrw_model_rsp_command(long long cycle, int ch, int op, int stale_now)
 {
-    if (ch < 0 || ch >= MAX_CH || !op_has_response(op))
+    if (ch < 0 || ch >= MAX_CH)
+        return;
+    if (rsp.drain[ch]) {
+        drain_event(cycle);
+        return;
+    }
+    if (!op_has_response(op))
         return;
     if (stale_now) {
         rsp.stale[ch]++;
@@ -86,14 +149,22 @@ void mrw_model_rsp_command(long long cycle, int ch, int op, int stale_now)
     }
 }
 
-/* One response beat: returns MRW_RSP_ENGINE, MRW_RSP_STALE or MRW_RSP_DROPPED */
+/*
+ * One response beat: returns MRW_RSP_ENGINE, MRW_RSP_STALE, MRW_RSP_DROPPED or
+ * MRW_RSP_DRAINED. A draining channel consumes every beat with RSP_ERR; otherwise the first
+ * beat is judged by the counts and the later beats follow it.
+ */
 int mrw_model_rsp_beat(long long cycle, int ch, int last)
 {
     int judgement;
-    (void)cycle;
     if (ch < 0 || ch >= mrw_build.num_ch) {
         rsp.rsp_err = 1;
         return MRW_RSP_DROPPED;
+    }
+    if (rsp.drain[ch]) {
+        drain_event(cycle);
+        rsp.rsp_err = 1;
+        return MRW_RSP_DRAINED;
     }
     judgement = rsp.in_flight[ch];
     if (judgement < 0) {
@@ -121,5 +192,13 @@ int mrw_model_rsp_beat(long long cycle, int ch, int last)
 int mrw_model_rsp_owed(int ch) { return ch >= 0 && ch < MAX_CH ? rsp.owed[ch] : 0; }
 
 int mrw_model_rsp_stale(int ch) { return ch >= 0 && ch < MAX_CH ? rsp.stale[ch] : 0; }
+
+int mrw_model_rsp_draining(int ch) { return ch >= 0 && ch < MAX_CH ? rsp.drain[ch] : 0; }
+
+/* Last cycle of the drain in progress, -1 when no channel drains */
+long long mrw_model_rsp_drain_end(void)
+{
+    return any_drain() ? rsp.drain_event + rsp.drain_limit : -1;
+}
 
 int mrw_model_rsp_err(void) { return rsp.rsp_err; }

@@ -795,33 +795,40 @@ task automatic fx_recover(int f);
   dut.u_lockstep_chk.fault_injected = 1'b0;
 endtask
 
-// FAULT_CLEAR resets the engines only. The filter's beat register is cleared during the
-// abort, so after an upset there the clear must hold. Other filter flops may keep the two
-// copies apart until traffic realigns them, and the mismatch then latches again. The block
-// is reset after every filter upset, and set point f trained by the first init.
+// FAULT_CLEAR resets both filter copies with the engines, so after any filter upset the
+// clear must hold, and set point f is retrained against the model without a block reset
+localparam int FX_CLEAR_HOLD = 200;  // cycles the fault must stay clear before the retrain
+
 task automatic fx_filter_restart(int f);
-  $display("[%0d] FAULT_CLEAR after a filter upset", cycle);
-  repeat (20) @(posedge clk);
-  if (q_cmd.size() != fx_cmd_mark)
-    fail($sformatf("%0d commands while the fault was latched", q_cmd.size() - fx_cmd_mark));
-  fx_hold = 0;
-  apb_write(REG_COMMAND, 32'h1);
-  repeat (8) @(posedge clk);
-  $display("[%0d] fault %0b 8 cycles after FAULT_CLEAR, block reset follows", cycle, fault);
-  if (fx_filter_name(fx_filter_last) inside {"rsp_ch_q", "rsp_last_q", "rsp_data_q"} &&
-      fault !== 1'b0)
-    fail($sformatf("fault latched again after FAULT_CLEAR, upset in the beat register (%s)",
-                   fx_filter_name(fx_filter_last)));
-  fx_boot(NUM_FSP);
-  mrw_model_reg_reset();
+  longint cleared_at;
+  fault_expected = 1;
+  fx_clear();
+  fault_expected = 1;
+  cleared_at = cycle;
+  while (cycle - cleared_at < FX_CLEAR_HOLD && fault === 1'b0) @(posedge clk);
+  if (fault !== 1'b0) begin
+    fail($sformatf("fault latched again %0d cycles after FAULT_CLEAR, upset in filter flop %s",
+                   cycle - cleared_at, fx_filter_name(fx_filter_last)));
+    // The block is reset so the remaining injections still run
+    fault_expected = 1;
+    fx_boot(NUM_FSP);
+    mrw_model_reg_reset();
+    fault_expected = 0;
+    dut.u_lockstep_chk.fault_injected = 1'b0;
+    $asserton(0, dut.u_lockstep.u_engine_a);
+    $asserton(0, dut.u_lockstep.u_engine_b);
+    $asserton(0, dut.u_cmd_chk);
+    fx_setup(NUM_FSP);
+    fx_cmd_mark = 0;
+    fx_train(f, 1, 32'h0);
+    return;
+  end
   fault_expected = 0;
-  dut.u_lockstep_chk.fault_injected = 1'b0;
-  $asserton(0, dut.u_lockstep.u_engine_a);
-  $asserton(0, dut.u_lockstep.u_engine_b);
+  $display("[%0d] fault clear after the filter upset held for %0d cycles", cycle, FX_CLEAR_HOLD);
+  apb_write(REG_IRQ_STATUS, 32'h1FF);
   $asserton(0, dut.u_cmd_chk);
-  fx_setup(NUM_FSP);
-  fx_cmd_mark = 0;
-  fx_train(f, 1, 32'h0);
+  fx_train(f, 0, 32'h0);
+  dut.u_lockstep_chk.fault_injected = 1'b0;
 endtask
 
 task automatic fx_boot(int sets);

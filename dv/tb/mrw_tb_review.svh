@@ -78,16 +78,18 @@
   // RESPONSE JUDGEMENT
   // ---------------------------------------------------------------------
   // Every port beat is judged by the reference model and checked against filter A: a beat
-  // the model passes reaches engine A one or two edges later, a dropped beat pulses
-  // RSP_ERR within three edges, and a stale beat does neither. Stops are taken from the
+  // the model passes reaches engine A one or two edges later, a dropped or drained beat
+  // pulses RSP_ERR within three edges, and a stale beat does neither. Stops are taken from the
   // filter's own inputs, so the model sees them in the same cycle as the block.
   localparam int RJ_ENGINE = 0;
   localparam int RJ_STALE = 1;
   localparam int RJ_DROPPED = 2;
+  localparam int RJ_DRAINED = 3;
 
   bit     rj_on;
   bit     rj_abort_prev;
   bit     rj_left_offer;  // command a step-limit stop left on offer, not yet taken
+  bit     rj_offer_waiting;  // an offer was on the port untaken at the previous edge
   longint rj_engine_due[$];  // port edges of beats the model passes to the engines
   longint rj_drop_last;  // port edge of the latest dropped beat
   longint rj_drop_open;  // first dropped beat not yet followed by an RSP_ERR pulse, -1 none
@@ -95,7 +97,7 @@
   int     rj_giveup_ch;
   longint rj_giveup_at;  // edge at which the model gave the stale responses up last
   longint rj_stop_at;  // edge of the last stop
-  int     rj_count[3];  // beats passed, stale, dropped
+  int     rj_count[4];  // beats passed, stale, dropped, drained
   int     rj_errors;
   int     rj_last_judgement;
   longint rj_last_beat;
@@ -143,7 +145,14 @@
         if (limit_stop && cmd_req_valid === 1'b1 && cmd_req_ready !== 1'b1) rj_left_offer = 1;
       end
 
-      // Commands
+      // Commands, none newly offered on a channel that drains or has a stale response
+      if (cmd_req_valid === 1'b1 && !rj_offer_waiting && int'(cmd_req_ch) < NUM_CH &&
+          (mrw_model_rsp_draining(int'(cmd_req_ch)) != 0 ||
+           mrw_model_rsp_stale(int'(cmd_req_ch)) != 0))
+        rj_fail($sformatf("command op %0d offered on ch %0d at %0d while it %s", cmd_req_op,
+                          cmd_req_ch, cycle, mrw_model_rsp_draining(int'(cmd_req_ch)) != 0 ?
+                          "drains" : "has a stale response"));
+      rj_offer_waiting = cmd_req_valid === 1'b1 && cmd_req_ready !== 1'b1;
       if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1) begin
         bit stale_now;
         stale_now = fault === 1'b1 || dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1 ||
@@ -178,7 +187,7 @@
         rj_last_judgement = judgement;
         rj_last_beat      = cycle;
         if (judgement == RJ_ENGINE) rj_engine_due.push_back(cycle);
-        if (judgement == RJ_DROPPED) begin
+        if (judgement == RJ_DROPPED || judgement == RJ_DRAINED) begin
           rj_drop_last = cycle;
           if (rj_drop_open < 0) rj_drop_open = cycle;
         end
@@ -191,22 +200,23 @@
     mrw_model_rsp_reset(step_limit);
     rj_abort_prev = dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1;
     rj_left_offer = 0;
+    rj_offer_waiting = cmd_req_valid === 1'b1;
     rj_engine_due.delete();
     rj_drop_last  = -1;
     rj_drop_open  = -1;
     rj_giveup_due = -1;
     rj_giveup_at  = -1;
     rj_stop_at    = -1;
-    rj_count      = '{0, 0, 0};
+    rj_count      = '{0, 0, 0, 0};
     rj_on         = 1;
   endtask
 
   task automatic rj_stop(string what);
     repeat (4) @(posedge clk);
     rj_on = 0;
-    $display("[%0d] %s: %0d beats to the engines, %0d stale, %0d dropped, %0d judgement errors",
-             cycle, what, rj_count[RJ_ENGINE], rj_count[RJ_STALE],
-             rj_count[RJ_DROPPED], rj_errors);
+    $display("[%0d] %s: %0d beats to the engines, %0d stale, %0d dropped, %0d drained, %0d judgement errors",
+             cycle, what, rj_count[RJ_ENGINE], rj_count[RJ_STALE], rj_count[RJ_DROPPED],
+             rj_count[RJ_DRAINED], rj_errors);
   endtask
 
   initial begin
@@ -217,7 +227,7 @@
     rj_giveup_due = -1;
     rj_giveup_at  = -1;
     rj_stop_at    = -1;
-    rj_count      = '{0, 0, 0};
+    rj_count      = '{0, 0, 0, 0};
   end
 
   // ---------------------------------------------------------------------
