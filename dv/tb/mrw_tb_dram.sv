@@ -417,6 +417,13 @@ module mrw_tb_dram
     $display("dram: responses held until cycle %0d", hold_until);
   endfunction
 
+  // End a hold early or late: every queued response leaves from the given cycle, in order
+  function automatic void release_responses(longint at);
+    hold_until = at;
+    foreach (rsp_queue[i]) rsp_queue[i].due = at;
+    tail_cycle = at;
+  endfunction
+
   // Let the trim-hold check follow the bus, for tests whose safe-state load moves trims
   // under a probe in flight
   function automatic void follow_trims();

@@ -376,6 +376,121 @@
     check_eq("IRQ_STATUS.RSP_ERR after the next job", longint'(data[6]), 0);
   endtask
 
+  // Responses held past the give-up of a step-limit stop, the first beat released in cycle
+  // g + L + LATE (+LATE, 0 by default), g the give-up and L the STEP_LIMIT: inside the drain
+  // it is consumed and keeps the channel draining, after it the channel owes nothing and the
+  // beat is dropped. Either way RSP_ERR is set, no command of the channel is offered before
+  // the drain ends, and the next training matches the model. With next_job the held
+  // responses come inside the drain, and one more late beat arrives with the first command
+  // of the next job, which owes nothing: dropped, never taken for a later command.
+  task automatic rv_rsp_late(bit next_job);
+    int            f;
+    int            limit;
+    int            late;
+    int            after;
+    int            ch;
+    int            judgement;
+    longint        start;
+    longint        giveup;
+    longint        target;
+    longint        drain_end;
+    longint        complete_at;
+    logic   [31:0] data;
+    if (!$value$plusargs("LATE=%d", late)) late = 0;
+    corner_boot(2);
+    corner_train(0, 1, 32'h0);
+
+    f     = 1;
+    limit = 3000 + $urandom_range(1000);
+    if (next_job) late = -1 - $urandom_range(limit / 2);
+    after = $urandom_range(4, 1);
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'(limit));
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    rj_start(limit);
+    $display("[%0d] responses held after %0d probe commands, STEP_LIMIT %0d, LATE %0d", cycle,
+             after, limit, late);
+    dram.hold_after_commands(after, 100 * limit);
+
+    // Training stopped by the step limit, its responses still held
+    q_cmd.delete();
+    q_wr.delete();
+    q_gate.delete();
+    trim_wr_allowed = 1;
+    allowed_ops     = '1;
+    dfi_freq_start(f, $urandom_range(20, 3));
+    start = cycle;
+    while (rj_giveup_at < 0 && cycle - start < 4 * limit + 1000) @(posedge clk);
+    if (rj_giveup_at < 0) begin
+      fail("stimulus: no give-up of the held responses");
+      return;
+    end
+    giveup = rj_giveup_at;
+    ch     = rj_giveup_ch;
+    if (dram.rsp_queue.size() == 0) begin
+      fail("stimulus: no response held at the give-up");
+      return;
+    end
+
+    // First held beat in cycle g + L + LATE, the edge that samples it
+    target = giveup + limit + late;
+    // The device model drives a beat due at one edge from the next falling edge on
+    while (cycle < target - 2) @(posedge clk);
+    dram.release_responses(dram.cycle + 1);
+    $display("[%0d] give-up at %0d on ch %0d, %0d held responses released for cycle %0d", cycle,
+             giveup, ch, dram.rsp_queue.size(), target);
+    repeat (2) @(posedge clk);
+    #1;
+    if (rj_last_beat != target)
+      fail($sformatf("stimulus: first late beat at %0d, not at %0d", rj_last_beat, target));
+    judgement = rj_last_judgement;
+    $display("[%0d] late beat at g + L %0s%0d: judged %0s", target, late < 0 ? "" : "+", late,
+             judgement == RJ_DRAINED ? "drained" : judgement == RJ_DROPPED ? "dropped" :
+             judgement == RJ_STALE ? "stale" : "to the engines");
+    if (judgement != (late <= 0 ? RJ_DRAINED : RJ_DROPPED))
+      fail($sformatf("model: beat at g + L %0d judged %0d", late, judgement));
+
+    // Handshake complete only after every channel has left the drain
+    while (dram.rsp_queue.size() != 0) @(posedge clk);
+    drain_end = mrw_model_rsp_drain_end();
+    corner_hs_end("training stopped by the step limit");
+    complete_at = complete_rise_cycle;
+    trim_wr_allowed = 0;
+    $display("[%0d] drain through %0d, dfi_init_complete rose at %0d", cycle, drain_end,
+             complete_at);
+    if (drain_end >= 0 && complete_at <= drain_end)
+      fail($sformatf("handshake complete at %0d while the channels drain through %0d", complete_at,
+                     drain_end));
+    apb_read(REG_TRAIN_STATUS, data);
+    check_eq("TRAIN_STATUS timeout and set point", longint'(data & 32'h7100),
+             longint'((32'(f) << 12) | 32'h100));
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.RSP_ERR after the late beats", longint'(data[6]), 1);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+
+    // The next job of the set point, scored against the model
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd200000);
+    mrw_model_rsp_limit(200000);
+    if (next_job) begin
+      fork
+        begin
+          while (!(cmd_req_valid === 1'b1 && int'(cmd_req_ch) == ch)) @(posedge clk);
+          $display("[%0d] late beat on ch %0d with the first command of the next job", cycle, ch);
+          rv_spurious(ch, 0);
+          #1;
+          if (rj_last_judgement != RJ_DROPPED)
+            fail($sformatf("model: late beat with the next job's first command judged %0d",
+                           rj_last_judgement));
+        end
+      join_none
+    end
+    corner_train(f, 0, next_job ? 32'h40 : 32'h0);
+    rj_stop(next_job ? "rsp_late_next_job" : "rsp_late");
+    if (!next_job) begin
+      apb_read(REG_IRQ_STATUS, data);
+      check_eq("IRQ_STATUS.RSP_ERR after the next job", longint'(data[6]), 0);
+    end
+  endtask
+
   // Response beats that no command is owed: dropped, RSP_ERR set, the job of the other channel
   // goes on as the model says
   logic        rv_spurious_on;
@@ -1320,6 +1435,8 @@
         "owed_give_up":    rv_owed_test(1);
         "rsp_unowed":      rv_rsp_unowed();
         "fifo_wr_abort":   rv_fifo_wr_abort();
+        "rsp_late":        rv_rsp_late(0);
+        "rsp_late_next_job": rv_rsp_late(1);
         "poison_delta":    rv_poison_delta();
         "poison_wr_delta": rv_poison_wr_delta();
         "sbe_three":       rv_sbe_three();
@@ -1340,7 +1457,8 @@
   end
 
   task automatic review_tests(input string name, output bit ran);
-    ran = name inside {"owed_stale", "owed_give_up", "rsp_unowed", "fifo_wr_abort",
+    ran = name inside {"owed_stale", "owed_give_up", "rsp_unowed", "fifo_wr_abort", "rsp_late",
+                         "rsp_late_next_job",
                          "poison_delta", "poison_wr_delta", "sbe_three", "scrub_sbe",
                          "scrub_race", "scrub_mirror_race", "scrub_double"};
     corner_running = ran;
