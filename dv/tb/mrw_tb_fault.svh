@@ -795,37 +795,116 @@ task automatic fx_recover(int f);
   dut.u_lockstep_chk.fault_injected = 1'b0;
 endtask
 
-// FAULT_CLEAR resets both filter copies with the engines, so after any filter upset the
-// clear must hold, and set point f is retrained against the model without a block reset
+// FAULT_CLEAR after a filter upset. With the copies in agreement (no mismatch in the clear's
+// cycle w) the fault is low from w + 1. Otherwise every channel drains from w, e is the
+// last cycle of it with a beat or a command taken, and r the first cycle from e + L + 3 with
+// no offer, no beat and no FIFO_WR waiting for beat 1: the fault is low from r + 6. The
+// STEP_LIMIT of the active set point (L) is lowered for the clear, so the drain is short.
 localparam int FX_CLEAR_HOLD = 200;  // cycles the fault must stay clear before the retrain
+localparam int FX_RESYNC_LIMIT = 1500;
+
+bit     fx_rs_armed;
+longint fx_rs_w;
+bit     fx_rs_resync;
+longint fx_rs_e;
+longint fx_rs_r;
+longint fx_rs_fall;
+bit     fx_rs_fifo_open;
+
+always @(posedge clk) begin
+  if (rst_n && cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1 && cmd_req_op === CMD_FIFO_WR)
+    fx_rs_fifo_open = cmd_req_last !== 1'b1;
+  if (fx_rs_armed && rst_n) begin
+    bit traffic;
+    traffic = cmd_rsp_valid === 1'b1 || (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1);
+    if (fx_rs_w < 0) begin
+      if (apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1 &&
+          apb_pwrite === 1'b1 && apb_paddr === REG_COMMAND && apb_pwdata[0] === 1'b1) begin
+        fx_rs_w      = cycle;
+        fx_rs_resync = dut.ls_safe_mismatch === 1'b1;
+        fx_rs_e      = cycle;
+      end
+    end else if (fx_rs_fall < 0) begin
+      if (traffic && cycle <= fx_rs_e + FX_RESYNC_LIMIT) fx_rs_e = cycle;
+      if (fx_rs_r < 0 && cycle >= fx_rs_e + FX_RESYNC_LIMIT + 3 && cmd_req_valid !== 1'b1 &&
+          cmd_rsp_valid !== 1'b1 && !fx_rs_fifo_open)
+        fx_rs_r = cycle;
+      if (fault !== 1'b1) fx_rs_fall = cycle;
+    end
+  end
+end
+
+initial begin
+  fx_rs_armed     = 0;
+  fx_rs_fifo_open = 0;
+end
 
 task automatic fx_filter_restart(int f);
-  longint cleared_at;
-  fault_expected = 1;
-  fx_clear();
-  fault_expected = 1;
-  cleared_at = cycle;
-  while (cycle - cleared_at < FX_CLEAR_HOLD && fault === 1'b0) @(posedge clk);
-  if (fault !== 1'b0) begin
-    fail($sformatf("fault latched again %0d cycles after FAULT_CLEAR, upset in filter flop %s",
-                   cycle - cleared_at, fx_filter_name(fx_filter_last)));
+  int          active;
+  longint      expected;
+  longint      start;
+  logic [31:0] data;
+  apb_read(REG_STATUS, data);
+  active = int'(data[10:8]);
+  apb_write(fsp_addr(active, FSP_STEP_LIMIT), 32'(FX_RESYNC_LIMIT));
+  $display("[%0d] FAULT_CLEAR after a filter upset", cycle);
+  repeat (20) @(posedge clk);
+  if (q_cmd.size() != fx_cmd_mark)
+    fail($sformatf("%0d commands while the fault was latched", q_cmd.size() - fx_cmd_mark));
+  fx_hold     = 0;
+  fx_rs_w     = -1;
+  fx_rs_r     = -1;
+  fx_rs_fall  = -1;
+  fx_rs_armed = 1;
+  apb_write(REG_COMMAND, 32'h1);
+  start = cycle;
+  while (fx_rs_fall < 0 && cycle - start < 20 * FX_RESYNC_LIMIT) @(posedge clk);
+  fx_rs_armed = 0;
+  $asserton(0, dut.u_lockstep.u_engine_a);
+  $asserton(0, dut.u_lockstep.u_engine_b);
+  if (fx_rs_fall < 0) begin
+    fail($sformatf("fault still latched %0d cycles after FAULT_CLEAR, upset in filter flop %s",
+                   cycle - start, fx_filter_name(fx_filter_last)));
+  end else begin
+    expected = fx_rs_resync ? fx_rs_r + 6 : fx_rs_w + 1;
+    $display("[%0d] FAULT_CLEAR in cycle %0d, %0s, fault low from %0d, expected %0d", cycle,
+             fx_rs_w, fx_rs_resync ? $sformatf("copies apart, drain through %0d, reset in %0d",
+             fx_rs_e + FX_RESYNC_LIMIT, fx_rs_r) : "copies in agreement", fx_rs_fall, expected);
+    if (fx_rs_fall != expected)
+      fail($sformatf("fault low from cycle %0d after FAULT_CLEAR in %0d (%0s), expected %0d",
+                     fx_rs_fall, fx_rs_w, fx_rs_resync ? "resynchronised" : "immediate",
+                     expected));
+    apb_read(REG_STATUS, data);
+    if (data[1] !== 1'b0) fail($sformatf("STATUS 0x%08h keeps FAULT after the clear", data));
+    apb_expect(REG_FAULT_INFO, 32'h0, 32'hFFFF_FFFF, "FAULT_INFO after the clear");
+  end
+
+  // The clear holds
+  start = cycle;
+  while (cycle - start < FX_CLEAR_HOLD && fault === 1'b0) @(posedge clk);
+  if (fault !== 1'b0 || fx_rs_fall < 0) begin
+    if (fx_rs_fall >= 0)
+      fail($sformatf("fault latched again %0d cycles after it fell, upset in filter flop %s",
+                     cycle - fx_rs_fall, fx_filter_name(fx_filter_last)));
     // The block is reset so the remaining injections still run
-    fault_expected = 1;
     fx_boot(NUM_FSP);
     mrw_model_reg_reset();
     fault_expected = 0;
     dut.u_lockstep_chk.fault_injected = 1'b0;
-    $asserton(0, dut.u_lockstep.u_engine_a);
-    $asserton(0, dut.u_lockstep.u_engine_b);
     $asserton(0, dut.u_cmd_chk);
     fx_setup(NUM_FSP);
     fx_cmd_mark = 0;
     fx_train(f, 1, 32'h0);
     return;
   end
-  fault_expected = 0;
   $display("[%0d] fault clear after the filter upset held for %0d cycles", cycle, FX_CLEAR_HOLD);
+  fault_expected = 0;
+  apb_write(fsp_addr(active, FSP_STEP_LIMIT), 32'd200000);
   apb_write(REG_IRQ_STATUS, 32'h1FF);
+  q_cmd.delete();
+  q_wr.delete();
+  q_gate.delete();
+  fx_cmd_mark = 0;
   $asserton(0, dut.u_cmd_chk);
   fx_train(f, 0, 32'h0);
   dut.u_lockstep_chk.fault_injected = 1'b0;
