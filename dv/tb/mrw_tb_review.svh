@@ -1319,6 +1319,7 @@
     wait_init_done();
     apb_read(REG_STATUS, data);
     active      = int'(data[10:8]);
+    ts_active   = active;
     apb_gap_max = 0;
     period      = 3;
     for (int i = 0; i < TS_ENTRIES; i++) begin
