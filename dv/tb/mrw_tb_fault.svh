@@ -5,7 +5,7 @@
 // RESPONSE FILTER UPSETS
 // ---------------------------------------------------------------------
 // Written by hand from the filter's state flops, one copy on each side of the lockstep
-localparam int FX_FILTER_VARS = 19;
+localparam int FX_FILTER_VARS = 21;
 
 function automatic string fx_filter_name(int index);
   case (index)
@@ -27,7 +27,9 @@ function automatic string fx_filter_name(int index);
     15: return "fifo_open_q";
     16: return "fifo_ch_q";
     17: return "stop_armed_q";
-    default: return "fin_valid_q";
+    18: return "fin_valid_q";
+    19: return "drain_q";
+    default: return "quiet_left_q";
   endcase
 endfunction
 
@@ -53,7 +55,9 @@ function automatic int fx_filter_width(int index);
     15: return `FX_FILTER_WIDTH(fifo_open_q);
     16: return `FX_FILTER_WIDTH(fifo_ch_q);
     17: return `FX_FILTER_WIDTH(stop_armed_q);
-    default: return `FX_FILTER_WIDTH(fin_valid_q);
+    18: return `FX_FILTER_WIDTH(fin_valid_q);
+    19: return `FX_FILTER_WIDTH(drain_q);
+    default: return `FX_FILTER_WIDTH(quiet_left_q);
   endcase
 endfunction
 
@@ -85,7 +89,9 @@ endfunction
     15: `FX_FILTER_FLIP(copy, fifo_open_q); \
     16: `FX_FILTER_FLIP(copy, fifo_ch_q); \
     17: `FX_FILTER_FLIP(copy, stop_armed_q); \
-    default: `FX_FILTER_FLIP(copy, fin_valid_q); \
+    18: `FX_FILTER_FLIP(copy, fin_valid_q); \
+    19: `FX_FILTER_FLIP(copy, drain_q); \
+    default: `FX_FILTER_FLIP(copy, quiet_left_q); \
   endcase
 
 task automatic fx_filter_upset(input int copy, input int index, input int bit_index);
