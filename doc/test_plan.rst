@@ -70,6 +70,14 @@ reference model (the training jobs after a stop) or directly from the rules
 of *Morwong-PHY interface specification* (Owed responses, Stores, Scrubbing,
 Ordering).
 
+In the response tests the reference model also judges every beat on the
+port, with the stops taken from the inputs of filter A: a beat the model
+passes must reach engine A one or two cycles later, a dropped or drained
+beat must pulse ``RSP_ERR`` within three cycles, a stale beat must do
+neither, and the give-up must come in the cycle the model gives. No command
+may be newly offered on a channel that the model has draining or holding a
+stale response.
+
 ===================== ============================================================
 Test                  What it shows
 ===================== ============================================================
@@ -82,7 +90,18 @@ owed_stale            A step limit stops a training job while the device model
                       next job, compared with the model, fails if an engine
                       takes a stale beat.
 owed_give_up          As ``owed_stale``, with the responses held past the give-up:
-                      the late beats are dropped with ``RSP_ERR``.
+                      the late beats are drained or dropped with ``RSP_ERR``.
+rsp_late              Responses of a stopped training held past the give-up in
+                      cycle g, the first beat released in g + L - 1, g + L or
+                      g + L + 1 (``+LATE``, L the ``STEP_LIMIT``): drained in the
+                      first two, dropped in the third, ``RSP_ERR`` set, no command
+                      of the channel offered during the drain, the handshake
+                      complete only after it, then a training of the set point
+                      against the model.
+rsp_late_next_job     The held responses drained, then one more late beat with
+                      the first command of the next job, which owes nothing:
+                      dropped with ``RSP_ERR``, never passed to the engines, and
+                      the training matches the model.
 rsp_unowed            One- and two-beat responses of a channel owed nothing, with
                       the block idle and while the other channel trains:
                       ``RSP_ERR``, no trim change, the training as the model says.
@@ -107,6 +126,14 @@ scrub_race            APB writes to a word with a single-bit error landing from
                       8 cycles before to 6 cycles after its scrub read: the
                       written value is kept every time, and the trial log shows
                       writes before the read and after the write-back.
+                      With ``+HAZARD`` the table scrub instead, one hazard cycle a
+                      line, with the step cycle g placed from the previous step's
+                      write-back (end of g + 2) and checked against ``irq``
+                      (g + 4): an APB write of the entry in g + ``AT`` (0 to 3),
+                      an APB read that corrects it in g + 1 or g + 2, or an
+                      active-row default word first wrong in g. The other
+                      access's value is kept and the word is counted once, or
+                      not at all for a write before g + 3.
 scrub_mirror_race     The same for the driver's mirror writes of gate deltas, with
                       the request raised from 16 cycles before to 8 cycles after
                       the predicted scrub read: the mirrored gate and offset
@@ -638,25 +665,29 @@ Response filter upsets
 ``fault_filter_a`` and ``fault_filter_b`` run the flow of the engine fault
 tests (boot, training, handshake and update-window phases), but every
 injection flips one bit of one state flop of the response filter copy on
-side A or B, taking the 19 flops in turn from a random start. Each flip must
+side A or B, taking the flops in turn from a random start. Each flip must
 bring the fault and the active set point's defaults on the trim bus within
 64 cycles of the flip itself, with cause 1 and the rest of the safe-state
-sequence checked as for an engine upset. The specification has
-``FAULT_CLEAR`` reset the engines only, and a flipped filter flop can leave
-the two copies apart after it, so the test writes ``FAULT_CLEAR``, prints
-whether the fault stayed latched, and resets the block before the next
-phase. Each line runs 19 injections, one per flop.
+sequence checked as for an engine upset.
 
-``fault_filter_a`` is a known failure. A flip of filter A's FIFO_WR finish
-state (``fifo_open_q``, ``fin_valid_q``) puts a FIFO_WR beat on the port
-outside a window before the safe state is reached, and the testbench's
-allowed commands, the device model and the bound DFI checker all flag it.
-The safe state itself follows within 7 cycles. The specification does not
-yet say what the port may do between an upset and the safe state. In the
-same run a flip of bit 7 of filter A's ``stale_q`` before ``dfi_init_start``
-fell left the handshake under the fault without completion for 400,000
-cycles, with 4 of the 8 recovery MRWs sent, where Safe state says that
-every handshake under the fault completes.
+After every flip the test lowers the active set point's ``STEP_LIMIT`` to
+1500 cycles, writes ``FAULT_CLEAR`` and checks the cycle in which ``fault``
+falls by Safe state, Fault clear: the cycle after the clear when the
+lockstep comparator shows no mismatch in the clear's cycle, otherwise six
+cycles after the first quiet cycle that follows the drain of every channel.
+``STATUS.FAULT`` and ``FAULT_INFO`` must then read 0, the fault must stay
+clear for 200 cycles, and the set point is retrained against the model with
+no block reset. A clear that fails is reported, and the block is then reset
+so that the remaining injections still run. The beats consumed during the
+drain are not judged by the model in these tests.
+
+The filter has 21 state flops, so the lines of ``dv/tests/review.txt`` run
+21 injections and upset each flop once. The older lines of
+``dv/tests/mut.txt`` run 19 and leave two flops out in each run. An upset of
+a stale count (for example bit 7 of ``stale_q``) before a handshake under
+the fault holds that handshake's recovery commands until the count is given
+up and drained, about twice the ``STEP_LIMIT`` of 200,000 cycles, which the
+specification allows.
 
 Other checks
 ------------
