@@ -75,6 +75,162 @@
   end
 
   // ---------------------------------------------------------------------
+  // RESPONSE JUDGEMENT
+  // ---------------------------------------------------------------------
+  // Every port beat is judged by the reference model and checked against filter A: a beat
+  // the model passes reaches engine A one or two edges later, a dropped or drained beat
+  // pulses RSP_ERR within three edges, and a stale beat does neither. Stops are taken from the
+  // filter's own inputs, so the model sees them in the same cycle as the block.
+  localparam int RJ_ENGINE = 0;
+  localparam int RJ_STALE = 1;
+  localparam int RJ_DROPPED = 2;
+  localparam int RJ_DRAINED = 3;
+
+  bit     rj_on;
+  bit     rj_abort_prev;
+  bit     rj_left_offer;  // command a step-limit stop left on offer, not yet taken
+  bit     rj_offer_waiting;  // an offer was on the port untaken at the previous edge
+  longint rj_engine_due[$];  // port edges of beats the model passes to the engines
+  longint rj_drop_last;  // port edge of the latest dropped beat
+  longint rj_drop_open;  // first dropped beat not yet followed by an RSP_ERR pulse, -1 none
+  longint rj_giveup_due;  // edge of the expected give-up pulse, -1 none
+  int     rj_giveup_ch;
+  longint rj_giveup_at;  // edge at which the model gave the stale responses up last
+  longint rj_stop_at;  // edge of the last stop
+  int     rj_count[4];  // beats passed, stale, dropped, drained
+  int     rj_errors;
+  int     rj_last_judgement;
+  longint rj_last_beat;
+
+  function automatic void rj_fail(string msg);
+    rj_errors++;
+    if (rj_errors <= 10) fail({"response judgement: ", msg});
+  endfunction
+
+  always @(posedge clk) begin
+    if (rj_on && rst_n) begin
+      bit stop;
+      bit limit_stop;
+      int given_up;
+
+      // Give-up pulse against the model's give-up one edge before
+      if (dut.u_lockstep.u_filter_a.filt_regs_drain_timeout === 1'b1) begin
+        if (rj_giveup_due != cycle)
+          rj_fail($sformatf("give-up pulse at %0d, the model gives up at %0d", cycle,
+                            rj_giveup_due < 0 ? -1 : rj_giveup_due - 1));
+        else if (int'(dut.u_lockstep.u_filter_a.filt_regs_drain_ch) != rj_giveup_ch)
+          rj_fail($sformatf("give-up channel %0d, model %0d",
+                            dut.u_lockstep.u_filter_a.filt_regs_drain_ch, rj_giveup_ch));
+        rj_giveup_due = -1;
+      end else if (rj_giveup_due >= 0 && cycle >= rj_giveup_due) begin
+        rj_fail($sformatf("no give-up pulse at %0d", rj_giveup_due));
+        rj_giveup_due = -1;
+      end
+      given_up = mrw_model_rsp_check(cycle);
+      if (given_up > 0) begin
+        rj_giveup_due = cycle + 1;
+        rj_giveup_ch  = given_up - 1;
+        rj_giveup_at  = cycle;
+        $display("[%0d] model: stale responses given up, lowest channel %0d", cycle, given_up - 1);
+      end
+
+      // Stops
+      limit_stop = dut.u_lockstep.u_filter_a.eng_filt_job_done === 1'b1 &&
+          dut.u_lockstep.u_filter_a.eng_filt_job_status === JOB_TIMEOUT;
+      stop = limit_stop || (dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1 && !rj_abort_prev);
+      rj_abort_prev = dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1;
+      if (stop) begin
+        mrw_model_rsp_stop(cycle);
+        rj_stop_at = cycle;
+        if (limit_stop && cmd_req_valid === 1'b1 && cmd_req_ready !== 1'b1) rj_left_offer = 1;
+      end
+
+      // Commands, none newly offered on a channel that drains or has a stale response
+      if (cmd_req_valid === 1'b1 && !rj_offer_waiting && int'(cmd_req_ch) < NUM_CH &&
+          (mrw_model_rsp_draining(int'(cmd_req_ch)) != 0 ||
+           mrw_model_rsp_stale(int'(cmd_req_ch)) != 0))
+        rj_fail($sformatf("command op %0d offered on ch %0d at %0d while it %s", cmd_req_op,
+                          cmd_req_ch, cycle, mrw_model_rsp_draining(int'(cmd_req_ch)) != 0 ?
+                          "drains" : "has a stale response"));
+      rj_offer_waiting = cmd_req_valid === 1'b1 && cmd_req_ready !== 1'b1;
+      if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1) begin
+        bit stale_now;
+        stale_now = fault === 1'b1 || dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1 ||
+            limit_stop || rj_left_offer;
+        mrw_model_rsp_command(cycle, int'(cmd_req_ch), int'(cmd_req_op), int'(stale_now));
+        rj_left_offer = 0;
+      end
+
+      // Beats
+      if (dut.u_lockstep.u_filter_a.filt_eng_rsp_valid === 1'b1) begin
+        if (rj_engine_due.size() == 0 || cycle - rj_engine_due[0] > 2)
+          rj_fail($sformatf("engine A took a beat at %0d that the model does not pass", cycle));
+        else void'(rj_engine_due.pop_front());
+      end
+      while (rj_engine_due.size() > 0 && cycle - rj_engine_due[0] >= 2) begin
+        rj_fail($sformatf("beat of %0d passed by the model never reached engine A",
+                          rj_engine_due[0]));
+        void'(rj_engine_due.pop_front());
+      end
+      if (dut.u_lockstep.u_filter_a.filt_regs_rsp_err === 1'b1) begin
+        if (rj_drop_last < 0 || cycle - rj_drop_last > 3)
+          rj_fail($sformatf("RSP_ERR pulse at %0d without a beat the model drops", cycle));
+        rj_drop_open = -1;
+      end else if (rj_drop_open >= 0 && cycle - rj_drop_open > 3) begin
+        rj_fail($sformatf("beat of %0d dropped by the model set no RSP_ERR", rj_drop_open));
+        rj_drop_open = -1;
+      end
+      if (cmd_rsp_valid === 1'b1) begin
+        int judgement;
+        judgement = mrw_model_rsp_beat(cycle, int'(cmd_rsp_ch), int'(cmd_rsp_last === 1'b1));
+        rj_count[judgement]++;
+        rj_last_judgement = judgement;
+        rj_last_beat      = cycle;
+        if (judgement == RJ_ENGINE) rj_engine_due.push_back(cycle);
+        if (judgement == RJ_DROPPED || judgement == RJ_DRAINED) begin
+          rj_drop_last = cycle;
+          if (rj_drop_open < 0) rj_drop_open = cycle;
+        end
+      end
+    end
+  end
+
+  // Start judging at a point where nothing is owed, with the active set point's STEP_LIMIT
+  task automatic rj_start(int step_limit);
+    mrw_model_rsp_reset(step_limit);
+    rj_abort_prev = dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1;
+    rj_left_offer = 0;
+    rj_offer_waiting = cmd_req_valid === 1'b1;
+    rj_engine_due.delete();
+    rj_drop_last  = -1;
+    rj_drop_open  = -1;
+    rj_giveup_due = -1;
+    rj_giveup_at  = -1;
+    rj_stop_at    = -1;
+    rj_count      = '{0, 0, 0, 0};
+    rj_on         = 1;
+  endtask
+
+  task automatic rj_stop(string what);
+    repeat (4) @(posedge clk);
+    rj_on = 0;
+    $display("[%0d] %s: %0d beats to the engines, %0d stale, %0d dropped, %0d drained, %0d judgement errors",
+             cycle, what, rj_count[RJ_ENGINE], rj_count[RJ_STALE], rj_count[RJ_DROPPED],
+             rj_count[RJ_DRAINED], rj_errors);
+  endtask
+
+  initial begin
+    rj_on         = 0;
+    rj_errors     = 0;
+    rj_drop_last  = -1;
+    rj_drop_open  = -1;
+    rj_giveup_due = -1;
+    rj_giveup_at  = -1;
+    rj_stop_at    = -1;
+    rj_count      = '{0, 0, 0, 0};
+  end
+
+  // ---------------------------------------------------------------------
   // SHADOW BANK PORTS
   // ---------------------------------------------------------------------
   logic [NUM_CH-1:0] rv_ram_en;
@@ -140,6 +296,7 @@
     hold  = give_up ? 3 * limit : limit + limit / 2;
     apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'(limit));
     apb_write(REG_IRQ_STATUS, 32'hFF);
+    rj_start(limit);
     $display("[%0d] responses held for %0d cycles after %0d probe commands, STEP_LIMIT %0d",
              cycle, hold, after, limit);
     dram.hold_after_commands(after, hold);
@@ -212,9 +369,126 @@
     // The next job of the set point must match the model exactly
     rv_watch = 0;
     apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd200000);
+    mrw_model_rsp_limit(200000);
     corner_train(f, 0, 32'h0);
+    rj_stop(give_up ? "owed_give_up" : "owed_stale");
     apb_read(REG_IRQ_STATUS, data);
     check_eq("IRQ_STATUS.RSP_ERR after the next job", longint'(data[6]), 0);
+  endtask
+
+  // Responses held past the give-up of a step-limit stop, the first beat released in cycle
+  // g + L + LATE (+LATE, 0 by default), g the give-up and L the STEP_LIMIT: inside the drain
+  // it is consumed and keeps the channel draining, after it the channel owes nothing and the
+  // beat is dropped. Either way RSP_ERR is set, no command of the channel is offered before
+  // the drain ends, and the next training matches the model. With next_job the held
+  // responses come inside the drain, and one more late beat arrives with the first command
+  // of the next job, which owes nothing: dropped, never taken for a later command.
+  task automatic rv_rsp_late(bit next_job);
+    int            f;
+    int            limit;
+    int            late;
+    int            after;
+    int            ch;
+    int            judgement;
+    longint        start;
+    longint        giveup;
+    longint        target;
+    longint        drain_end;
+    longint        complete_at;
+    logic   [31:0] data;
+    if (!$value$plusargs("LATE=%d", late)) late = 0;
+    corner_boot(2);
+    corner_train(0, 1, 32'h0);
+
+    f     = 1;
+    limit = 3000 + $urandom_range(1000);
+    if (next_job) late = -1 - $urandom_range(limit / 2);
+    after = $urandom_range(4, 1);
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'(limit));
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    rj_start(limit);
+    $display("[%0d] responses held after %0d probe commands, STEP_LIMIT %0d, LATE %0d", cycle,
+             after, limit, late);
+    dram.hold_after_commands(after, 100 * limit);
+
+    // Training stopped by the step limit, its responses still held
+    q_cmd.delete();
+    q_wr.delete();
+    q_gate.delete();
+    trim_wr_allowed = 1;
+    allowed_ops     = '1;
+    dfi_freq_start(f, $urandom_range(20, 3));
+    start = cycle;
+    while (rj_giveup_at < 0 && cycle - start < 4 * limit + 1000) @(posedge clk);
+    if (rj_giveup_at < 0) begin
+      fail("stimulus: no give-up of the held responses");
+      return;
+    end
+    giveup = rj_giveup_at;
+    ch     = rj_giveup_ch;
+    if (dram.rsp_queue.size() == 0) begin
+      fail("stimulus: no response held at the give-up");
+      return;
+    end
+
+    // First held beat in cycle g + L + LATE, the edge that samples it
+    target = giveup + limit + late;
+    // The device model drives a beat due at one edge from the next falling edge on
+    while (cycle < target - 2) @(posedge clk);
+    dram.release_responses(dram.cycle + 1);
+    $display("[%0d] give-up at %0d on ch %0d, %0d held responses released for cycle %0d", cycle,
+             giveup, ch, dram.rsp_queue.size(), target);
+    repeat (2) @(posedge clk);
+    #1;
+    if (rj_last_beat != target)
+      fail($sformatf("stimulus: first late beat at %0d, not at %0d", rj_last_beat, target));
+    judgement = rj_last_judgement;
+    $display("[%0d] late beat at g + L %0s%0d: judged %0s", target, late < 0 ? "" : "+", late,
+             judgement == RJ_DRAINED ? "drained" : judgement == RJ_DROPPED ? "dropped" :
+             judgement == RJ_STALE ? "stale" : "to the engines");
+    if (judgement != (late <= 0 ? RJ_DRAINED : RJ_DROPPED))
+      fail($sformatf("model: beat at g + L %0d judged %0d", late, judgement));
+
+    // Handshake complete only after every channel has left the drain
+    while (dram.rsp_queue.size() != 0) @(posedge clk);
+    drain_end = mrw_model_rsp_drain_end();
+    corner_hs_end("training stopped by the step limit");
+    complete_at = complete_rise_cycle;
+    trim_wr_allowed = 0;
+    $display("[%0d] drain through %0d, dfi_init_complete rose at %0d", cycle, drain_end,
+             complete_at);
+    if (drain_end >= 0 && complete_at <= drain_end)
+      fail($sformatf("handshake complete at %0d while the channels drain through %0d", complete_at,
+                     drain_end));
+    apb_read(REG_TRAIN_STATUS, data);
+    check_eq("TRAIN_STATUS timeout and set point", longint'(data & 32'h7100),
+             longint'((32'(f) << 12) | 32'h100));
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.RSP_ERR after the late beats", longint'(data[6]), 1);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+
+    // The next job of the set point, scored against the model
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd200000);
+    mrw_model_rsp_limit(200000);
+    if (next_job) begin
+      fork
+        begin
+          while (!(cmd_req_valid === 1'b1 && int'(cmd_req_ch) == ch)) @(posedge clk);
+          $display("[%0d] late beat on ch %0d with the first command of the next job", cycle, ch);
+          rv_spurious(ch, 0);
+          #1;
+          if (rj_last_judgement != RJ_DROPPED)
+            fail($sformatf("model: late beat with the next job's first command judged %0d",
+                           rj_last_judgement));
+        end
+      join_none
+    end
+    corner_train(f, 0, next_job ? 32'h40 : 32'h0);
+    rj_stop(next_job ? "rsp_late_next_job" : "rsp_late");
+    if (!next_job) begin
+      apb_read(REG_IRQ_STATUS, data);
+      check_eq("IRQ_STATUS.RSP_ERR after the next job", longint'(data[6]), 0);
+    end
   endtask
 
   // Response beats that no command is owed: dropped, RSP_ERR set, the job of the other channel
@@ -271,6 +545,7 @@
     corner_boot(2);
     corner_train(0, 1, 32'h0);
     apb_write(REG_IRQ_STATUS, 32'hFF);
+    rj_start(200000);
 
     // Idle block, one- and two-beat responses
     beats = 0;
@@ -300,6 +575,7 @@
       join_none
     end
     corner_train(1, 0, NUM_CH > 1 ? 32'h40 : 32'h0);
+    rj_stop("rsp_unowed");
   endtask
 
   // Engines stopped between the two beats of a FIFO_WR: beat 1 with cmd_req_last comes before
@@ -323,6 +599,7 @@
     q_cmd.delete();
     trim_wr_allowed = 1;
     allowed_ops     = '1;
+    rj_start(200000);
     fx_hs_begin(1, $urandom_range(20, 3));
     seen  = 0;
     start = cycle;
@@ -374,6 +651,7 @@
     end
     fx_wait_complete("handshake stopped at a FIFO_WR");
     trim_wr_allowed = 0;
+    rj_stop("fifo_wr_abort");
   endtask
 
   // ---------------------------------------------------------------------
@@ -984,6 +1262,167 @@
     dut.u_lockstep_chk.fault_injected = 1'b0;
   endtask
 
+  // First access-phase edge of the latest APB transfer
+  longint rv_apb_access_at;
+  bit     rv_apb_access_prev;
+
+  always @(posedge clk) begin
+    bit access;
+    access = apb_psel === 1'b1 && apb_penable === 1'b1;
+    if (access && !rv_apb_access_prev) rv_apb_access_at = cycle;
+    rv_apb_access_prev = access;
+  end
+
+  initial begin
+    rv_apb_access_at   = -1;
+    rv_apb_access_prev = 0;
+  end
+
+  // Edge at which a table entry first holds its clean codeword, -1 when not by the limit.
+  // The write-back at the end of step cycle g shows here at edge g + 1.
+  // The first edge with irq high (only IRQ_ENABLE.SBE set) comes with it.
+  task automatic rv_wait_table_clean(int index, logic [15:0] value, longint limit,
+                                     output longint at, output longint irq_at);
+    at     = -1;
+    irq_at = -1;
+    while (cycle <= limit && (at < 0 || irq_at < 0)) begin
+      @(posedge clk);
+      if (at < 0 && ts_stored(index) === 22'(mrw_model_secded_encode(int'(value)))) at = cycle;
+      if (irq_at < 0 && irq === 1'b1) irq_at = cycle;
+    end
+  endtask
+
+  // Table scrub race: one hazard cycle of the three-stage table scrub step.
+  //   +HAZARD=write  APB write of the entry, first access phase in g + AT (0 to 3)
+  //   +HAZARD=read   APB read that corrects the entry, first access phase in g + AT (1, 2)
+  //   +HAZARD=row    single-bit error of an active-row default word, first seen in g
+  // The entry holds a single-bit error when the step reads it in cycle g. Expected values
+  // follow Scrubbing: the other access's value is kept, and the word is counted once.
+  task automatic rv_table_race(string hazard, int at);
+    localparam int TRIALS = 4;
+    int            period;
+    int            active;
+    int            target;
+    int            anchor;
+    int            distance;
+    int            lead;
+    longint        clean_at;
+    longint        irq_at;
+    longint        step_at;
+    longint        access_at;
+    logic   [15:0] value[TS_ENTRIES];
+    logic   [15:0] written;
+    logic   [31:0] data;
+    logic   [31:0] field;
+    logic   [31:0] expected;
+    reset_dut($urandom_range(6, 3));
+    wait_init_done();
+    apb_read(REG_STATUS, data);
+    active      = int'(data[10:8]);
+    ts_active   = active;
+    apb_gap_max = 0;
+    period      = 3;
+    for (int i = 0; i < TS_ENTRIES; i++) begin
+      value[i] = 16'($urandom);
+      apb_write(ts_addr(i), {16'h0, value[i]});
+    end
+    apb_write(REG_SBE_COUNT, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    apb_write(REG_IRQ_ENABLE, 32'h20);
+    apb_write(REG_SCRUB_CFG, 32'(period));
+
+    // Latency from the call of a transfer to its first access phase
+    begin
+      longint called;
+      called = cycle;
+      apb_read(REG_ID, data);
+      lead = int'(rv_apb_access_at - called);
+      $display("APB first access phase %0d edges after the call", lead);
+    end
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      // Target entry and the entry whose step anchors the walk
+      if (hazard == "row") begin
+        target = MRT_ENTRIES + active * NUM_KINDS + $urandom_range(NUM_KINDS - 1);
+        anchor = $urandom_range(MRT_ENTRIES - 1);
+      end else begin
+        do target = $urandom_range(TS_ENTRIES - 1); while (!ts_seen_by_scrub(target));
+        anchor = target;
+      end
+      distance = (target - anchor + TS_ENTRIES) % TS_ENTRIES;
+      if (distance == 0) distance = TS_ENTRIES;
+
+      // Anchor: a single-bit error, and the edge its write-back shows
+      @(posedge clk);
+      #2;
+      ts_flip_now(anchor, 22'(1) << $urandom_range(21));
+      rv_wait_table_clean(anchor, value[anchor], cycle + 2 * TS_ENTRIES * period + 20, clean_at,
+                          irq_at);
+      if (clean_at < 0) begin
+        fail($sformatf("trial %0d: %s never written back by the scrub", trial, ts_name(anchor)));
+        return;
+      end
+      // Write-back at the end of g + 2 and the interrupt from g + 4 place the step alike
+      if (irq_at != clean_at + 1)
+        fail($sformatf("trial %0d: %s written back at edge %0d, irq at %0d, expected %0d", trial,
+                       ts_name(anchor), clean_at, irq_at, clean_at + 1));
+      step_at = clean_at - 3 + longint'(distance) * period;
+      if (step_at - cycle < 60) step_at += longint'(TS_ENTRIES) * period;
+      repeat (8) @(posedge clk);
+      apb_write(REG_SBE_COUNT, 32'h0);
+      apb_write(REG_IRQ_STATUS, 32'h1FF);
+
+      // The error in the target before its step reads it, or in the read cycle itself for
+      // the active row, whose decoder corrects it in that cycle
+      if (hazard == "row") begin
+        while (cycle < step_at - 1) @(posedge clk);
+      end else begin
+        while (cycle < step_at - 20) @(posedge clk);
+      end
+      #2;
+      ts_flip_now(target, 22'(1) << $urandom_range(21));
+      written = value[target];
+
+      if (hazard == "write" || hazard == "read") begin
+        while (cycle < step_at + at - lead) @(posedge clk);
+        if (hazard == "write") begin
+          written = 16'($urandom);
+          apb_write(ts_addr(target), {16'h0, written});
+          value[target] = written;
+        end else begin
+          apb_expect(ts_addr(target), {16'h0, written}, 32'hFFFF_FFFF, $sformatf(
+                     "trial %0d: APB read of %s in g + %0d", trial, ts_name(target), at));
+        end
+        access_at = rv_apb_access_at;
+        if (access_at - step_at != at) begin
+          fail($sformatf("stimulus: trial %0d first access phase in g + %0d, not g + %0d", trial,
+                         access_at - step_at, at));
+          return;
+        end
+      end
+      repeat (12) @(posedge clk);
+
+      // One correction counted, by whichever decoder kept it, and none by a dropped step
+      expected = 1;
+      if (hazard == "write") expected = at >= 3 ? 1 : 0;
+      apb_read(REG_SBE_COUNT, data);
+      field = ts_is_mrt(target) ? data[31:24] : data[23:16];
+      $display("[%0d] trial %0d: %s, %s in g + %0d, SBE_COUNT 0x%08h", cycle, trial,
+               ts_name(target), hazard, hazard == "row" ? 0 : at, data);
+      check_eq($sformatf("trial %0d: SBE_COUNT field of %s", trial, ts_name(target)),
+               longint'(field), longint'(expected));
+      if (ts_stored(target) !== 22'(mrw_model_secded_encode(int'(written))))
+        fail($sformatf("trial %0d: %s holds 0x%06h, expected the clean codeword of 0x%04h", trial,
+                       ts_name(target), ts_stored(target), written));
+      apb_expect(ts_addr(target), {16'h0, written}, 32'hFFFF_FFFF, $sformatf(
+                 "trial %0d: %s read back", trial, ts_name(target)));
+      apb_write(REG_SBE_COUNT, 32'h0);
+      apb_write(REG_IRQ_STATUS, 32'h1FF);
+    end
+    apb_gap_max = 3;
+    if (fault !== 1'b0) fail("fault during the table scrub race");
+  endtask
+
   // The tests run in a process of their own, as the fault tests do
   string rv_test;
   event  rv_test_go;
@@ -997,11 +1436,19 @@
         "owed_give_up":    rv_owed_test(1);
         "rsp_unowed":      rv_rsp_unowed();
         "fifo_wr_abort":   rv_fifo_wr_abort();
+        "rsp_late":        rv_rsp_late(0);
+        "rsp_late_next_job": rv_rsp_late(1);
         "poison_delta":    rv_poison_delta();
         "poison_wr_delta": rv_poison_wr_delta();
         "sbe_three":       rv_sbe_three();
         "scrub_sbe":       rv_scrub_sbe();
-        "scrub_race":      rv_scrub_race();
+        "scrub_race": begin
+          string hazard;
+          int    at;
+          if (!$value$plusargs("AT=%d", at)) at = 1;
+          if ($value$plusargs("HAZARD=%s", hazard)) rv_table_race(hazard, at);
+          else rv_scrub_race();
+        end
         "scrub_mirror_race": rv_scrub_mirror_race();
         "scrub_double":    rv_scrub_double();
         default:           fail($sformatf("unknown review test %s", rv_test));
@@ -1011,7 +1458,8 @@
   end
 
   task automatic review_tests(input string name, output bit ran);
-    ran = name inside {"owed_stale", "owed_give_up", "rsp_unowed", "fifo_wr_abort",
+    ran = name inside {"owed_stale", "owed_give_up", "rsp_unowed", "fifo_wr_abort", "rsp_late",
+                         "rsp_late_next_job",
                          "poison_delta", "poison_wr_delta", "sbe_three", "scrub_sbe",
                          "scrub_race", "scrub_mirror_race", "scrub_double"};
     corner_running = ran;
