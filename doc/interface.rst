@@ -128,9 +128,11 @@ command with response beats that was taken, minus one for every beat with
 ``cmd_rsp_last``. When a training or restore job is stopped by a step
 limit, or the engines are stopped by safe-state entry, every response owed
 at that moment becomes stale, a response whose first beat has already
-arrived included. A command taken while the fault is latched, and the
-command that a step-limit stop leaves on offer, are owed a stale response
-at once, because no engine waits for it. Stale responses are consumed and
+arrived included. A command with response beats that is taken while the
+fault is latched, or that a step-limit stop left on offer, is owed a stale
+response as it is taken, because no engine waits for it. A command without
+response beats (MRW, FIFO_WR, OSC_START) is owed nothing in either case, so
+it starts no drain and no give-up. Stale responses are consumed and
 discarded, so no engine sees them.
 
 A response is judged by its first beat, and its later beats follow that
@@ -673,8 +675,10 @@ the channel or, for gate steps in the closing pass, while the job runs.
 Oscillator tracking runs while ``CTRL.TRACK_EN`` is 1, no handshake is in
 progress (``STATUS.HS_BUSY`` low) and the fault is not latched. Gate
 tracking runs under the same conditions with ``CTRL.GATE_TRACK_EN`` in place
-of ``TRACK_EN``, and also on a channel that the closing pass of the running
-job has handed over (see Gate tracking). Gate tracking runs per channel.
+of ``TRACK_EN``. During a handshake it also runs on a channel that the
+closing pass of the running job has handed over (see Gate tracking), but
+only while ``GATE_TRACK_EN`` is 1 and the fault is not latched. Gate
+tracking runs per channel.
 While a loop is not running on a channel it holds no request, no pending
 step and no vote there, and a measurement in progress is cancelled. A
 handshake is in progress from the cycle after ``dfi_init_start`` is seen,
@@ -828,16 +832,26 @@ closing pass hands each channel to gate tracking right after the re-centre
 of its gate (see Training). Gate tracking then runs on channel ``c`` from
 the cycle after the training write of the channel's last re-centred word
 (the GATE word of lane ``L - 1``) until the handshake ends, and from there
-on without a break as described above, while ``CTRL.GATE_TRACK_EN`` is 1 and
-the fault is not latched. Votes, settle times and pending steps follow the
-rules above. While the job runs, every pending gate step of a handed-over
-channel is applied as a lane operation without a window, and lands like any
-other delta, so it moves the GATE_OFS word as well. The job runs up to and
-including the third cycle after its last training write (the OSC_BASE word
-of channel ``NUM_CH - 1``). A step that becomes pending after that waits for
-a window as above. No gate request is raised during a handshake. A job
-stopped by a step limit applies no gate step after the cycle in which it
-stops.
+on without a break as described above. The hand-over does not enable the
+loop. It runs only while ``CTRL.GATE_TRACK_EN`` is 1 and the fault is not
+latched, so with ``GATE_TRACK_EN`` at 0 (its reset value) a handed-over
+channel counts no sample and the job moves no gate after its re-centre.
+Votes, settle times and pending steps follow the rules above.
+
+While the job runs, a pending gate step of a handed-over channel ``c`` is
+applied as a lane operation without a window, in any cycle ``a`` in which
+no command of ``c`` is on offer in cycle ``a`` or ``a + 1`` and ``c`` owes
+no response (see Owed responses) in cycle ``a - 1`` or ``a``. The gate
+moves in cycle ``a + 2`` (see Deltas), so it never moves while ``c`` owes
+a response or in the cycle after the last beat of one. In the
+oscillator correction a step of ``c`` therefore waits around each OSC_START
+and MRR of ``c``, while steps of other channels go on. The step lands like
+any other delta, so it moves the GATE_OFS word as well. The job runs up to
+and including the third cycle after its last training write (the OSC_BASE
+word of channel ``NUM_CH - 1``). A step that is still pending after that
+waits for a window as above. No gate request is raised during a handshake.
+A job stopped by a step limit applies no gate step after the cycle in which
+it stops.
 
 Lane operations
 ~~~~~~~~~~~~~~~
@@ -845,8 +859,8 @@ Lane operations
 A lane operation applies one pending step of one lane. At most one is
 applied per cycle, and only in a cycle in which its loop is running on the
 channel and the channel's window is open, or, for a gate step during a job,
-the channel has been handed to gate tracking and the job runs (see Gate
-tracking). Among the lanes of all channels that qualify, the lowest channel
+the channel has been handed to gate tracking, the job runs and the
+channel's commands allow it (see Gate tracking). Among the lanes of all channels that qualify, the lowest channel
 goes first, then the lowest lane, and a lane's gate step goes before its
 write step. The step leaves pending in the cycle
 it is applied, and the operation lands as described in Deltas.
@@ -1084,8 +1098,13 @@ most about ``OSC_RUNTIME`` plus a few hundred cycles old when the job ends.
   with ``{1, n}``, also after a rejected count.
 * For the step limit, the re-centre of each channel, the OSC_START commands
   with their wait, and the read and correction of each channel each count
-  as one OSC step, timed from its own first cycle. A limit reached in the
-  OSC_START commands reports the channel of the command on offer.
+  as one OSC step, timed from its own first cycle. A limit reached in cycle
+  ``t`` of the OSC_START commands and their wait reports channel
+  ``min(n, NUM_CH - 1)``, where ``n`` is the number of OSC_START commands
+  of the pass taken before cycle ``t - 1``. A limit during the wait thus
+  reports channel ``NUM_CH - 1``. Only that channel's defaults are loaded
+  (see DFI handshake), and the other channels keep their words, with any
+  gate steps applied during the job.
 * The closing pass on restore (see DFI handshake) is this pass unchanged,
   after the restore MRWs of every channel and their ``SETTLE`` wait, with the
   bulk-loaded words as the gate words and ``b``. Its range is the same
