@@ -44,8 +44,9 @@ Port                      Dir Type              Meaning
 ``seq_drift_osc_count``   in  [14:0]            count
 ``seq_drift_osc_base``    in  trim_data_t       OSC_BASE word of the channel
 ``seq_drift_osc_ofs``     in  trim_data_t [L]   WR_OFS word of every lane
-``seq_drift_track_on`` in  logic             pulse, the closing pass hands a channel to gate tracking
-``seq_drift_track_ch``    in  [1:0]             that channel, with the pulse
+``seq_drift_track_on``    in  logic             pulse, the closing pass hands a channel to gate tracking
+``seq_drift_track_ch``    in  [1:0]             the sequencer's channel, for the pulse and for the busy flag
+``seq_drift_cmd_busy``    in  logic             a command of that channel is loaded, on offer or awaiting its response
 ``eng_drv_delta``         out trim_delta_t      lane operation, combinational from flops and grant
 ``eng_dfi_step_pending``  out [NUM_CH-1:0]      a gate or write step waits on the channel
 ``eng_dfi_phyupd_req``    out [NUM_CH-1:0]      a measurement in progress or the gate request flop
@@ -187,9 +188,9 @@ Each lane has a signed 5-bit vote, a pending flag, the step direction and a
 queued at ±8, and the vote stays cleared from the request until 64 cycles
 after the step is applied.
 
-The loop runs per channel (``gate_run``). Outside a handshake it runs on
-every channel while ``GATE_TRACK_EN`` is set. During a handshake it runs on
-a channel whose ``tracked`` bit is set. The bit is set by
+The loop runs per channel (``gate_run``) and only while ``GATE_TRACK_EN``
+is set. Outside a handshake it runs on every channel. During a handshake it
+runs on a channel whose ``tracked`` bit is set. The bit is set by
 ``seq_drift_track_on`` for ``seq_drift_track_ch``, which the closing pass
 issues with the instruction after the writeback of the channel's re-centred
 gate words, and it is cleared in every cycle without a handshake. The pulse
@@ -200,9 +201,22 @@ tracked channel keeps its votes and steps across the end of the handshake.
 
 During a job the DFI unit reports every channel's window as open
 (``dfi_eng_win_grant``) while training writes are allowed, so the pending
-gate steps of tracked channels go out as lane operations at once. Write
-steps and measurements do not run during a handshake, and untracked
+gate steps of tracked channels go out as lane operations without a window.
+Write steps and measurements do not run during a handshake, and untracked
 channels hold no gate step, so nothing else uses that grant.
+
+A tracked channel's gate steps are held (``gate_go`` low) while
+``seq_drift_cmd_busy`` is high for it. The sequencer raises that flag in
+the cycle in which it loads a single command into the issue unit, while the
+command is on offer, and in ``SEQ_RSP`` up to the cycle in which it sees
+the last response beat. Responses reach the engines a cycle after the port,
+so the flag covers exactly the cycles in which the channel has a command on
+offer in that cycle or the next, or owes a response in that cycle or the
+one before. A step applied in cycle ``a`` shows on the trim bus in
+``a + 2``, which is then never inside an MRR burst of the channel. The
+closing pass sends a handed-over channel only single commands (OSC_START
+and the two MRRs of the oscillator read), so probe commands need no such
+hold.
 
 Gate request
 ~~~~~~~~~~~~
@@ -270,7 +284,8 @@ asked only for a channel with a measurement in progress. Its cover task, at
 depth 50, reaches gate steps of both signs in 9 cycles and write steps of +4
 and -4 in 43 (``make formal``). Those figures predate the gate request and
 the closing-pass handover. The proof harness does not yet drive
-``seq_drift_track_on`` and ``seq_drift_track_ch``, and the proof has not
+``seq_drift_track_on``, ``seq_drift_track_ch`` and ``seq_drift_cmd_busy``,
+and the proof has not
 been run on the current tracker. The bound checker carries the same step,
 window and enable rules as concurrent assertions for simulation. The last
 rule (sequencer request only for a measured channel) is proved only,

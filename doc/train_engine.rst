@@ -260,7 +260,10 @@ one for the OSC_START commands and their wait, and one for the read and
 correction of each channel, so the step timer and bit 7 of the step error
 cover it. OP_TRACK_ON follows the write-back of each channel's re-centred
 gate words and pulses ``seq_drift_track_on`` with the channel in the cycle
-in which the last of those words is on the trim write port. It sends the three RDQCAL MRWs again
+in which the last of those words is on the trim write port. From the cycle
+in which a single command is loaded into the issue unit until the sequencer
+sees the last beat of its response, ``seq_drift_cmd_busy`` holds the gate
+steps of the sequencer's channel (*Drift tracker*, Gate tracking). It sends the three RDQCAL MRWs again
 before the re-centre, because a restore job or a training without the read
 steps has not set the calibration pattern in the DRAM. ``mrw_seq_osc_fix`` starts two
 restoring dividers (``mrw_osc_div``) on ``K * 256 / n`` and ``K * 256 / b``

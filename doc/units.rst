@@ -235,8 +235,9 @@ Port                      Dir Type                  Meaning
 ``seq_drift_osc_count``   in  [14:0]                count, ``{MSB[6:0], LSB[7:0]}``
 ``seq_drift_osc_base``    in  trim_data_t           the channel's OSC_BASE word
 ``seq_drift_osc_ofs``     in  trim_data_t [L-1:0]   the lanes' WR_OFS words
-``seq_drift_track_on`` in  logic                 pulse, the closing pass hands a channel to gate tracking
-``seq_drift_track_ch``    in  [1:0]                 that channel, with the pulse
+``seq_drift_track_on``    in  logic                 pulse, the closing pass hands a channel to gate tracking
+``seq_drift_track_ch``    in  [1:0]                 the sequencer's channel
+``seq_drift_cmd_busy``    in  logic                 a command of that channel is loaded, on offer or awaiting its response
 ========================= === ===================== ================================================
 
 Around the engines

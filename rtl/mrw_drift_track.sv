@@ -29,7 +29,8 @@ module mrw_drift_track
 
     // CLOSING PASS HANDOVER
     input logic            seq_drift_track_on,
-    input logic [CH_W-1:0] seq_drift_track_ch,
+    input logic [CH_W-1:0] seq_drift_track_ch,  // the sequencer's channel
+    input logic            seq_drift_cmd_busy,  // a command of that channel is out
 
     output trim_delta_t              eng_drv_delta,
     output logic        [NUM_CH-1:0] eng_dfi_step_pending,
@@ -63,12 +64,14 @@ module mrw_drift_track
   logic [NUM_CH-1:0] tracked_d;
 
   logic [NUM_CH-1:0] gate_run;
+  logic [NUM_CH-1:0] gate_go;  // a gate step of the channel may go out
   logic osc_run;
   logic [NUM_LANES-1:0] gate_applied;
   logic [NUM_LANES-1:0] write_applied;
 
   // During a handshake only the channels that the closing pass has re-centred
-  // are tracked, and they stay tracked across its end.
+  // are tracked, and they stay tracked across its end. Their steps wait while
+  // the sequencer has a command of the channel out.
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       tracked_d[ch] = tracked_q[ch];
@@ -79,6 +82,8 @@ module mrw_drift_track
       end
       gate_run[ch] = regs_eng_cfg.gate_track_en && !safe_eng_abort &&
                      (!dfi_eng_hs_busy || tracked_q[ch]);
+      gate_go[ch] = gate_run[ch] && dfi_eng_win_grant[ch] &&
+                    !(dfi_eng_hs_busy && seq_drift_cmd_busy && (seq_drift_track_ch == CH_W'(ch)));
     end
   end
 
@@ -550,8 +555,7 @@ module mrw_drift_track
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       for (int lane = 0; lane < LANES_PER_CH; lane++) begin
-        candidate[2*(ch*LANES_PER_CH+lane)] = lane_q[ch*LANES_PER_CH+lane].pending &&
-                                              dfi_eng_win_grant[ch] && gate_run[ch];
+        candidate[2*(ch*LANES_PER_CH+lane)] = lane_q[ch*LANES_PER_CH+lane].pending && gate_go[ch];
         candidate[2*(ch*LANES_PER_CH+lane)+1] = write_q[ch*LANES_PER_CH+lane].pending &&
                                                 dfi_eng_win_grant[ch] && osc_run;
       end

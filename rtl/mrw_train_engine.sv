@@ -117,6 +117,7 @@ module mrw_train_engine
   trim_data_t [LANES_PER_CH-1:0]      seq_drift_osc_ofs;
   logic                               seq_drift_track_on;
   logic       [        CH_W-1:0]      seq_drift_track_ch;
+  logic                               seq_drift_cmd_busy;
 
   logic       [            15:0]      seq_eng_signature;
   logic       [            15:0]      drift_eng_signature;
@@ -212,6 +213,7 @@ module mrw_train_engine
       .seq_drift_osc_ofs    (seq_drift_osc_ofs),
       .seq_drift_track_on   (seq_drift_track_on),
       .seq_drift_track_ch   (seq_drift_track_ch),
+      .seq_drift_cmd_busy   (seq_drift_cmd_busy),
       .seq_eng_signature    (seq_eng_signature)
   );
 
@@ -319,6 +321,7 @@ module mrw_train_engine
       .seq_drift_osc_ofs   (seq_drift_osc_ofs),
       .seq_drift_track_on  (seq_drift_track_on),
       .seq_drift_track_ch  (seq_drift_track_ch),
+      .seq_drift_cmd_busy  (seq_drift_cmd_busy),
       .eng_drv_delta       (eng_drv_delta),
       .eng_dfi_step_pending(eng_dfi_step_pending),
       .eng_dfi_phyupd_req  (eng_dfi_phyupd_req),

@@ -109,6 +109,7 @@ module mrw_train_seq
     output trim_data_t [LANES_PER_CH-1:0] seq_drift_osc_ofs,
     output logic                          seq_drift_track_on,
     output logic       [        CH_W-1:0] seq_drift_track_ch,
+    output logic                          seq_drift_cmd_busy,
 
     output logic [15:0] seq_eng_signature
 );
@@ -934,6 +935,11 @@ module mrw_train_seq
   assign track_decode = (ctrl_q.state == SEQ_DECODE) && (inst.op == OP_TRACK_ON);
   assign seq_drift_track_on = track_decode && !safe_eng_abort;
   assign seq_drift_track_ch = ctrl_q.ch;
+
+  // A command of the channel is loaded, on offer or waiting for its response.
+  // The tracker holds that channel's gate steps meanwhile, so a gate moved
+  // during a job never lands under an MRR burst.
+  assign seq_drift_cmd_busy = issue_cmd_valid || issue_cmd_busy || (ctrl_q.state == SEQ_RSP);
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;
