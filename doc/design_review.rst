@@ -7,8 +7,10 @@ the plan and reported each fault with its failing case. A second review of
 the amended plan added DR-16 to DR-21, and reviews of the landed RTL and
 testbench added DR-22 to DR-28. DR-29 and DR-30 come from the
 drift-residual figures of the wider builds and from the requirement that
-the read gate be tracked continuously. The plan and the specification carry
-every fix up to DR-28, and the specification carries DR-29 and DR-30. The last column names the test or run that shows the fix,
+the read gate be tracked continuously. A review of those tracking rules, by
+a reviewer who had only the requirements and the specification, added DR-31
+to DR-33. The plan and the specification carry every fix up to DR-28, and
+the specification carries DR-29 to DR-33. The last column names the test or run that shows the fix,
 or says that none does yet.
 
 .. list-table::
@@ -170,6 +172,21 @@ or says that none does yet.
      - Gate steps never raise a phyupd request, so with oscillator tracking off a pending gate step waits for a ctrlupd window that the controller may never open.
      - A gate step that has waited ``OSC_CFG.GATE_WAIT`` cycles raises the channel's phyupd request, under the time-out, retry and counter rules of the oscillator's request.
      - ``gate_phyupd`` (ctrlupd never raised, oscillator tracking off, every gate step applied within the bound plus the grant time), ``gate_phyupd_withhold`` (request withheld past its time-out)
+   * - DR-31
+     - medium
+     - A handed-over channel's gate step is applied during the job in the cycle it becomes pending, so with its MRR of OSC_MSB taken at s-3 and the beats at s+4 and s+5, a vote reaching +8 at s moves the gate at s+3, in the middle of the burst, and the corrupted count becomes the new baseline.
+     - During a job a step of a handed-over channel is applied in cycle a only if no command of the channel is on offer in a or a+1 and the channel owes no response in a-1 or a, so the gate never moves while a response is owed. The sequencer flags its own command of the channel, from the load to the last response beat, and the tracker holds that channel's steps.
+     - pending: ``gate_job_hold`` (gate votes driven to ±8 around every OSC_START and MRR of the overlapped correction, no gate move while a response is owed, every step in the first allowed cycle). ``drift_residual``, ``drift_follow`` and ``train_restore`` run with the hold but do not check the rule.
+   * - DR-32
+     - medium
+     - With STEP_LIMIT 600, OSC_RUNTIME 512 and ready low for 100 cycles before each OSC_START at NUM_CH 2, the limit hits in the oscillator wait with no command on offer, so the reported channel and the reloaded defaults are undefined. A limit with an OSC_START on offer could be read as owing it a stale response.
+     - A limit in cycle t of the OSC_START commands and their wait reports channel min(n, NUM_CH-1), n being the OSC_START commands taken before t-1, and only that channel's defaults are loaded. Only a command with response beats is owed a stale response. The RTL and the response filter already did both.
+     - pending: ``train_limit_osc_wait`` (the case above, TRAIN_STATUS channel 1 and the defaults of channel 1 only, then the limit with the OSC_START of channel 0 on offer, no drain and no give-up)
+   * - DR-33
+     - medium
+     - The specification can be read either way on whether handed-over gate tracking needs ``CTRL.GATE_TRACK_EN``. At reset values eight late samples on lane 0 of channel 0 during the closing pass move its GATE by one tap in one reading and nothing in the other.
+     - The hand-over does not enable the loop. It runs only while ``GATE_TRACK_EN`` is 1, as the RTL already did, so the case above moves nothing.
+     - pending: ``gate_job_disabled`` (the case above, GATE and GATE_OFS words unchanged at ``dfi_init_complete``)
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free
