@@ -839,19 +839,18 @@ channel counts no sample and the job moves no gate after its re-centre.
 Votes, settle times and pending steps follow the rules above.
 
 While the job runs, a pending gate step of a handed-over channel ``c`` is
-applied as a lane operation without a window, in any cycle ``a`` in which
-no command of ``c`` is on offer in cycle ``a`` or ``a + 1`` and ``c`` owes
-no response (see Owed responses) in cycle ``a - 1`` or ``a``. The gate
-moves in cycle ``a + 2`` (see Deltas), so it never moves while ``c`` owes
-a response or in the cycle after the last beat of one. In the
-oscillator correction a step of ``c`` therefore waits around each OSC_START
-and MRR of ``c``, while steps of other channels go on. The step lands like
-any other delta, so it moves the GATE_OFS word as well. The job runs up to
-and including the third cycle after its last training write (the OSC_BASE
-word of channel ``NUM_CH - 1``). A step that is still pending after that
-waits for a window as above. No gate request is raised during a handshake.
-A job stopped by a step limit applies no gate step after the cycle in which
-it stops.
+applied as a lane operation without a window, in any cycle ``a`` in which no
+command of ``c`` is on offer in cycle ``a`` or ``a + 1`` and ``c`` owes no
+response (see Owed responses) in cycle ``a - 1`` or ``a``. The gate moves in
+cycle ``a + 2`` (see Deltas), so it never moves while ``c`` owes a response
+or in the cycle after the last beat of one. In the oscillator correction a
+step of ``c`` therefore waits around each OSC_START and MRR of ``c``, while
+steps of other channels go on. The step lands like any other delta, so it
+moves the GATE_OFS word as well. The job runs up to and including the third
+cycle after its last training write (the OSC_BASE word of channel
+``NUM_CH - 1``). A step that is still pending after that waits for a window
+as above. No gate request is raised during a handshake. A job stopped by a
+step limit applies no gate step after the cycle in which it stops.
 
 Lane operations
 ~~~~~~~~~~~~~~~
@@ -859,10 +858,10 @@ Lane operations
 A lane operation applies one pending step of one lane. At most one is
 applied per cycle, and only in a cycle in which its loop is running on the
 channel and the channel's window is open, or, for a gate step during a job,
-the channel has been handed to gate tracking, the job runs and the
-channel's commands allow it (see Gate tracking). Among the lanes of all channels that qualify, the lowest channel
-goes first, then the lowest lane, and a lane's gate step goes before its
-write step. The step leaves pending in the cycle
+the channel has been handed to gate tracking, the job runs and the channel's
+commands allow it (see Gate tracking). Among the lanes of all channels that
+qualify, the lowest channel goes first, then the lowest lane, and a lane's
+gate step goes before its write step. The step leaves pending in the cycle
 it is applied, and the operation lands as described in Deltas.
 
 ``dfi_ctrlupd_ack`` sees a channel as having a step pending while any of
@@ -1102,9 +1101,9 @@ most about ``OSC_RUNTIME`` plus a few hundred cycles old when the job ends.
   ``t`` of the OSC_START commands and their wait reports channel
   ``min(n, NUM_CH - 1)``, where ``n`` is the number of OSC_START commands
   of the pass taken before cycle ``t - 1``. A limit during the wait thus
-  reports channel ``NUM_CH - 1``. Only that channel's defaults are loaded
-  (see DFI handshake), and the other channels keep their words, with any
-  gate steps applied during the job.
+  reports channel ``NUM_CH - 1``. A training job then loads that channel's
+  defaults only (see DFI handshake), and the other channels keep their
+  words, with any gate steps applied during the job.
 * The closing pass on restore (see DFI handshake) is this pass unchanged,
   after the restore MRWs of every channel and their ``SETTLE`` wait, with the
   bulk-loaded words as the gate words and ``b``. Its range is the same
