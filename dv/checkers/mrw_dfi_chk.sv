@@ -47,6 +47,10 @@ module mrw_dfi_chk
     input logic            cmd_req_valid,
     input logic            cmd_req_ready,
     input logic [CH_W-1:0] cmd_req_ch,
+    input logic [     3:0] cmd_req_op,
+    input logic            cmd_rsp_valid,
+    input logic [CH_W-1:0] cmd_rsp_ch,
+    input logic            cmd_rsp_last,
 
     // TRIM BUS
     input logic [NUM_CH-1:0][            15:0]             trim_ca_dly,
@@ -288,6 +292,62 @@ module mrw_dfi_chk
       eng_drv_delta.valid && dfi_eng_hs_busy |-> eng_drv_delta.gate && dfi_drv_train_open)
   else $error("write step on channel %0d during a handshake", eng_drv_delta.ch);
 
+  // A gate step of a job lands only while its channel has no command on offer
+  // in that cycle or the next and owes no response in that cycle or the one
+  // before. The count covers the running job only, so a late beat of an
+  // earlier job can only weaken the check.
+  logic [NUM_CH-1:0][3:0] job_owed_q;
+  logic [NUM_CH-1:0]      job_owed_before_q;
+  logic                   job_step_q;
+  logic [  CH_W-1:0]      job_step_ch_q;
+  logic                   job_step;
+
+  assign job_step = eng_drv_delta.valid && eng_drv_delta.gate && dfi_eng_hs_busy;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      job_owed_q        <= '0;
+      job_owed_before_q <= '0;
+      job_step_q        <= 1'b0;
+      job_step_ch_q     <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        logic [3:0] owed;
+        owed = job_owed_q[ch];
+        if (cmd_rsp_valid && cmd_rsp_last && cmd_rsp_ch == CH_W'(ch) && owed != '0) begin
+          owed = owed - 1'b1;
+        end
+        if (cmd_req_valid && cmd_req_ready && cmd_req_ch == CH_W'(ch) &&
+            cmd_req_op inside {4'(CMD_MRR), 4'(CMD_FIFO_RD), 4'(CMD_RDQ_CAL), 4'(CMD_CBT_PAT),
+                               4'(CMD_WL_PULSE), 4'(CMD_GATE_PROBE)}) begin
+          owed = owed + 1'b1;
+        end
+        job_owed_q[ch]        <= dfi_drv_train_open ? owed : '0;
+        job_owed_before_q[ch] <= (job_owed_q[ch] != '0);
+      end
+      job_step_q    <= job_step;
+      job_step_ch_q <= eng_drv_delta.ch;
+    end
+  end
+
+  a_job_gate_step_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      job_step |-> job_owed_q[eng_drv_delta.ch] == '0 && !job_owed_before_q[eng_drv_delta.ch] &&
+      !(cmd_req_valid && cmd_req_ch == eng_drv_delta.ch))
+  else
+    $error(
+        "gate step of channel %0d during the job while a command or response of it is out",
+        eng_drv_delta.ch
+    );
+
+  a_job_gate_step_no_offer_next :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      job_step_q |-> !(cmd_req_valid && cmd_req_ch == job_step_ch_q))
+  else
+    $error(
+        "command of channel %0d offered the cycle after its gate step during the job", job_step_ch_q
+    );
+
   a_delta_step_range :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       eng_drv_delta.valid |-> delta_step != 0 && delta_step >= -4 && delta_step <= 4 &&
@@ -457,6 +517,10 @@ bind mrw_top mrw_dfi_chk #(
     .cmd_req_valid          (cmd_req_valid),
     .cmd_req_ready          (cmd_req_ready),
     .cmd_req_ch             (cmd_req_ch),
+    .cmd_req_op             (cmd_req_op),
+    .cmd_rsp_valid          (cmd_rsp_valid),
+    .cmd_rsp_ch             (cmd_rsp_ch),
+    .cmd_rsp_last           (cmd_rsp_last),
     .trim_ca_dly            (trim_ca_dly),
     .trim_wl_dqs            (trim_wl_dqs),
     .trim_gate              (trim_gate),
