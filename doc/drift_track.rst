@@ -314,4 +314,8 @@ Decisions not fixed by the specification
   window of the DFI unit, and the tracker limits the steps to tracked
   channels. The DFI unit does not know which channels the closing pass has
   handed over.
+* The hold of a tracked channel's gate steps comes from the sequencer's own
+  command state, not from the response filter's owed counts, because the
+  filter sits outside the engines. The two agree during a job because the
+  closing pass is the only source of commands for a tracked channel.
 * Clearing ``TRACK_EN`` drops pending write steps, like a handshake does.
