@@ -176,7 +176,7 @@ or says that none does yet.
      - medium
      - A handed-over channel's gate step is applied during the job in the cycle it becomes pending, so with its MRR of OSC_MSB taken at s-3 and the beats at s+4 and s+5, a vote reaching +8 at s moves the gate at s+3, in the middle of the burst, and the corrupted count becomes the new baseline.
      - During a job a step of a handed-over channel is applied in cycle a only if no command of the channel is on offer in a or a+1 and the channel owes no response in a-1 or a, so the gate never moves while a response is owed. The sequencer flags its own command of the channel, from the load to the last response beat, and the tracker holds that channel's steps.
-     - pending: ``gate_job_hold`` (gate votes driven to ±8 around every OSC_START and MRR of the overlapped correction, no gate move while a response is owed, every step in the first allowed cycle). ``drift_residual``, ``drift_follow`` and ``train_restore`` run with the hold but do not check the rule.
+     - The DFI checker asserts the rule from the port in every top-level run (``a_job_gate_step_quiet``, ``a_job_gate_step_no_offer_next``). No line is known to step a gate next to a command during the job, but a deliberate test bug in a scratch copy, steps applied only while a command is out, trips the checker in ``drift_residual`` seed 1. Pending: ``gate_job_hold`` (gate votes driven to ±8 around every OSC_START and MRR of the overlapped correction, every step in the first allowed cycle).
    * - DR-32
      - medium
      - With STEP_LIMIT 600, OSC_RUNTIME 512 and ready low for 100 cycles before each OSC_START at NUM_CH 2, the limit hits in the oscillator wait with no command on offer, so the reported channel and the reloaded defaults are undefined. A limit with an OSC_START on offer could be read as owing it a stale response.
