@@ -272,26 +272,27 @@ Checks
 The bound DFI checker asserts that every lane operation lands in an open
 window of its channel with a step of -4 to +4 (±1 for the gate, never 0),
 that a lane operation during a handshake is a gate step inside the
-training-write window, that ``dfi_phyupd_req`` is high only two cycles after
-``TRACK_EN`` or ``GATE_TRACK_EN`` was, that every command first offered
-outside a handshake finds its channel's window open, and that each phyupd
-time-out is reported once. The proof ``drift_step`` (SymbiYosys, unbounded
-by PDR) shows on the tracker alone, at ``NUM_CH = 1`` and
-``LANES_PER_CH = 1`` with every input free, that every lane operation has a
-step of -4 to +4, not 0, and an open window, that the phyupd request is
-raised only after a cycle in which tracking ran, and that the sequencer is
-asked only for a channel with a measurement in progress. Its cover task, at
-depth 50, reaches gate steps of both signs in 9 cycles and write steps of +4
-and -4 in 43 (``make formal``). Those figures predate the gate request and
-the closing-pass handover. The proof harness does not yet drive
-``seq_drift_track_on``, ``seq_drift_track_ch`` and ``seq_drift_cmd_busy``,
-and the proof has not
+training-write window whose channel has no command on offer in that cycle or
+the next and owes no response in that cycle or the one before, that
+``dfi_phyupd_req`` is high only two cycles after ``TRACK_EN`` or
+``GATE_TRACK_EN`` was, that every command first offered outside a handshake
+finds its channel's window open, and that each phyupd time-out is reported
+once. The proof ``drift_step`` (SymbiYosys, unbounded by PDR) shows on the
+tracker alone, at ``NUM_CH = 1`` and ``LANES_PER_CH = 1`` with every input
+free, that every lane operation has a step of -4 to +4, not 0, and an open
+window, that the phyupd request is raised only after a cycle in which
+tracking ran, and that the sequencer is asked only for a channel with a
+measurement in progress. Its cover task, at depth 50, reaches gate steps of
+both signs in 9 cycles and write steps of +4 and -4 in 43 (``make formal``).
+Those figures predate the gate request and the closing-pass handover. The
+proof harness does not yet drive ``seq_drift_track_on``,
+``seq_drift_track_ch`` and ``seq_drift_cmd_busy``, and the proof has not
 been run on the current tracker. The bound checker carries the same step,
 window and enable rules as concurrent assertions for simulation. The last
-rule (sequencer request only for a measured channel) is proved only,
-because the checker sits outside the engines. The proof runs at one
-channel, so the overlap of measurements is covered by the two- and
-four-channel drift tests only.
+rule (sequencer request only for a measured channel) is proved only, because
+the checker sits outside the engines. The proof runs at one channel, so the
+overlap of measurements is covered by the two- and four-channel drift tests
+only.
 
 Decisions not fixed by the specification
 ----------------------------------------
