@@ -44,8 +44,9 @@ Port                      Dir Type              Meaning
 ``seq_drift_osc_count``   in  [14:0]            count
 ``seq_drift_osc_base``    in  trim_data_t       OSC_BASE word of the channel
 ``seq_drift_osc_ofs``     in  trim_data_t [L]   WR_OFS word of every lane
-``seq_drift_track_on`` in  logic             pulse, the closing pass hands a channel to gate tracking
-``seq_drift_track_ch``    in  [1:0]             that channel, with the pulse
+``seq_drift_track_on``    in  logic             pulse, the closing pass hands a channel to gate tracking
+``seq_drift_track_ch``    in  [1:0]             the sequencer's channel, for the pulse and for the busy flag
+``seq_drift_cmd_busy``    in  logic             a command of that channel is loaded, on offer or awaiting its response
 ``eng_drv_delta``         out trim_delta_t      lane operation, combinational from flops and grant
 ``eng_dfi_step_pending``  out [NUM_CH-1:0]      a gate or write step waits on the channel
 ``eng_dfi_phyupd_req``    out [NUM_CH-1:0]      a measurement in progress or the gate request flop
@@ -187,9 +188,9 @@ Each lane has a signed 5-bit vote, a pending flag, the step direction and a
 queued at ±8, and the vote stays cleared from the request until 64 cycles
 after the step is applied.
 
-The loop runs per channel (``gate_run``). Outside a handshake it runs on
-every channel while ``GATE_TRACK_EN`` is set. During a handshake it runs on
-a channel whose ``tracked`` bit is set. The bit is set by
+The loop runs per channel (``gate_run``) and only while ``GATE_TRACK_EN``
+is set. Outside a handshake it runs on every channel. During a handshake it
+runs on a channel whose ``tracked`` bit is set. The bit is set by
 ``seq_drift_track_on`` for ``seq_drift_track_ch``, which the closing pass
 issues with the instruction after the writeback of the channel's re-centred
 gate words, and it is cleared in every cycle without a handshake. The pulse
@@ -200,9 +201,22 @@ tracked channel keeps its votes and steps across the end of the handshake.
 
 During a job the DFI unit reports every channel's window as open
 (``dfi_eng_win_grant``) while training writes are allowed, so the pending
-gate steps of tracked channels go out as lane operations at once. Write
-steps and measurements do not run during a handshake, and untracked
+gate steps of tracked channels go out as lane operations without a window.
+Write steps and measurements do not run during a handshake, and untracked
 channels hold no gate step, so nothing else uses that grant.
+
+A tracked channel's gate steps are held (``gate_go`` low) while
+``seq_drift_cmd_busy`` is high for it. The sequencer raises that flag in
+the cycle in which it loads a single command into the issue unit, while the
+command is on offer, and in ``SEQ_RSP`` up to the cycle in which it sees
+the last response beat. Responses reach the engines a cycle after the port,
+so the flag covers exactly the cycles in which the channel has a command on
+offer in that cycle or the next, or owes a response in that cycle or the
+one before. A step applied in cycle ``a`` shows on the trim bus in
+``a + 2``, which is then never inside an MRR burst of the channel. The
+closing pass sends a handed-over channel only single commands (OSC_START
+and the two MRRs of the oscillator read), so probe commands need no such
+hold.
 
 Gate request
 ~~~~~~~~~~~~
@@ -258,25 +272,27 @@ Checks
 The bound DFI checker asserts that every lane operation lands in an open
 window of its channel with a step of -4 to +4 (±1 for the gate, never 0),
 that a lane operation during a handshake is a gate step inside the
-training-write window, that ``dfi_phyupd_req`` is high only two cycles after
-``TRACK_EN`` or ``GATE_TRACK_EN`` was, that every command first offered
-outside a handshake finds its channel's window open, and that each phyupd
-time-out is reported once. The proof ``drift_step`` (SymbiYosys, unbounded
-by PDR) shows on the tracker alone, at ``NUM_CH = 1`` and
-``LANES_PER_CH = 1`` with every input free, that every lane operation has a
-step of -4 to +4, not 0, and an open window, that the phyupd request is
-raised only after a cycle in which tracking ran, and that the sequencer is
-asked only for a channel with a measurement in progress. Its cover task, at
-depth 50, reaches gate steps of both signs in 9 cycles and write steps of +4
-and -4 in 43 (``make formal``). Those figures predate the gate request and
-the closing-pass handover. The proof harness does not yet drive
-``seq_drift_track_on`` and ``seq_drift_track_ch``, and the proof has not
+training-write window whose channel has no command on offer in that cycle or
+the next and owes no response in that cycle or the one before, that
+``dfi_phyupd_req`` is high only two cycles after ``TRACK_EN`` or
+``GATE_TRACK_EN`` was, that every command first offered outside a handshake
+finds its channel's window open, and that each phyupd time-out is reported
+once. The proof ``drift_step`` (SymbiYosys, unbounded by PDR) shows on the
+tracker alone, at ``NUM_CH = 1`` and ``LANES_PER_CH = 1`` with every input
+free, that every lane operation has a step of -4 to +4, not 0, and an open
+window, that the phyupd request is raised only after a cycle in which
+tracking ran, and that the sequencer is asked only for a channel with a
+measurement in progress. Its cover task, at depth 50, reaches gate steps of
+both signs in 9 cycles and write steps of +4 and -4 in 43 (``make formal``).
+Those figures predate the gate request and the closing-pass handover. The
+proof harness does not yet drive ``seq_drift_track_on``,
+``seq_drift_track_ch`` and ``seq_drift_cmd_busy``, and the proof has not
 been run on the current tracker. The bound checker carries the same step,
 window and enable rules as concurrent assertions for simulation. The last
-rule (sequencer request only for a measured channel) is proved only,
-because the checker sits outside the engines. The proof runs at one
-channel, so the overlap of measurements is covered by the two- and
-four-channel drift tests only.
+rule (sequencer request only for a measured channel) is proved only, because
+the checker sits outside the engines. The proof runs at one channel, so the
+overlap of measurements is covered by the two- and four-channel drift tests
+only.
 
 Decisions not fixed by the specification
 ----------------------------------------
@@ -299,4 +315,8 @@ Decisions not fixed by the specification
   window of the DFI unit, and the tracker limits the steps to tracked
   channels. The DFI unit does not know which channels the closing pass has
   handed over.
+* The hold of a tracked channel's gate steps comes from the sequencer's own
+  command state, not from the response filter's owed counts, because the
+  filter sits outside the engines. The two agree during a job because the
+  closing pass is the only source of commands for a tracked channel.
 * Clearing ``TRACK_EN`` drops pending write steps, like a handshake does.
