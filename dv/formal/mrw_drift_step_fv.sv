@@ -19,7 +19,9 @@ module mrw_drift_step_fv
     input logic                          seq_drift_osc_done,
     input logic       [ OSC_COUNT_W-1:0] seq_drift_osc_count,
     input trim_data_t                    seq_drift_osc_base,
-    input trim_data_t [LANES_PER_CH-1:0] seq_drift_osc_ofs
+    input trim_data_t [LANES_PER_CH-1:0] seq_drift_osc_ofs,
+    input logic                          seq_drift_track_on,
+    input logic       [        CH_W-1:0] seq_drift_track_ch
 );
 
   // RESET AT THE FIRST STEP
@@ -62,6 +64,8 @@ module mrw_drift_step_fv
       .seq_drift_osc_count (seq_drift_osc_count),
       .seq_drift_osc_base  (seq_drift_osc_base),
       .seq_drift_osc_ofs   (seq_drift_osc_ofs),
+      .seq_drift_track_on  (seq_drift_track_on),
+      .seq_drift_track_ch  (seq_drift_track_ch),
       .drift_eng_osc_reject(drift_eng_osc_reject),
       .eng_drv_delta       (eng_drv_delta),
       .eng_dfi_step_pending(eng_dfi_step_pending),

@@ -13,6 +13,7 @@ module mrw_lockstep_fv
     input logic rst_n,
 
     input logic                    safe_eng_abort,
+    input logic                    regs_ls_clear,
     input logic                    dfi_eng_job_start,
     input job_e                    dfi_eng_job,
     input logic                    dfi_eng_hs_busy,
@@ -87,6 +88,8 @@ module mrw_lockstep_fv
       .clk                    (clk),
       .rst_n                  (rst_n),
       .safe_eng_abort         (safe_eng_abort),
+      .regs_ls_clear          (regs_ls_clear),
+      .ls_safe_clear          (),
       .dfi_eng_job_start      (dfi_eng_job_start),
       .dfi_eng_job            (dfi_eng_job),
       .dfi_eng_hs_busy        (dfi_eng_hs_busy),
