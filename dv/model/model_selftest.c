@@ -98,7 +98,7 @@ static void test_registers(void)
     mrw_model_reg_read(0x168, &rdata);
     expect_int("WR_VREF_CFG reset", rdata, 0x00060810);
     mrw_model_reg_read(0x16C, &rdata);
-    expect_int("OSC_CFG reset", rdata, 0x100);
+    expect_int("OSC_CFG reset", rdata, 0x04000100);
     expect_int("SCAN_CFG write", mrw_model_reg_write(0x160, -1, 0xF), 0);
     mrw_model_reg_read(0x160, &rdata);
     expect_int("SCAN_CFG fields", rdata, 0x000300FF);
@@ -107,7 +107,7 @@ static void test_registers(void)
     expect_int("RD_VREF_CFG fields", rdata, 0x000F7F7F);
     mrw_model_reg_write(0x16C, -1, 0xF);
     mrw_model_reg_read(0x16C, &rdata);
-    expect_int("OSC_CFG fields", rdata, 0x7FFF);
+    expect_int("OSC_CFG fields", rdata, (int)0xFFFF7FFFu);
     expect_int("SCAN_CFG partial strobe", mrw_model_reg_write(0x170, 0, 0x1), 1);
     expect_int("OSC_CFG FSP3", mrw_model_reg_access(0x17C), 0);
     expect_int("SCAN_CFG FSP4 hole", mrw_model_reg_access(0x180), -1);

@@ -205,7 +205,7 @@ static const mrw_reg_t fsp_reg_table[NUM_FSP_REGS] = {
     {"SCAN_CFG", 0x0, MRW_ACC_RW, 0x000300FFu, 0x00000020u},
     {"RD_VREF_CFG", 0x4, MRW_ACC_RW, 0x000F7F7Fu, 0x00060820u},
     {"WR_VREF_CFG", 0x8, MRW_ACC_RW, 0x000F7F7Fu, 0x00060810u},
-    {"OSC_CFG", 0xC, MRW_ACC_RW, 0x00007FFFu, 0x00000100u},
+    {"OSC_CFG", 0xC, MRW_ACC_RW, 0xFFFF7FFFu, 0x04000100u},
 };
 
 #define CTRL_LOCK 0x1u

@@ -70,7 +70,9 @@ enum {
     MRW_EV_TRIM = 1,   /* training trim write */
     MRW_EV_CMD = 2,    /* one beat on the command-request port */
     MRW_EV_RESULT = 3, /* the model needs one pass result, see mrw_model_job_result */
-    MRW_EV_STEP = 4    /* a step of a channel ended, ev[4] = its error bit */
+    MRW_EV_STEP = 4,   /* a step of a channel ended, ev[4] = its error bit */
+    MRW_EV_HANDOVER = 5 /* the closing pass hands the channel to gate tracking after the
+                           last trim write before this event */
 };
 
 /* Fields of ev[] */
@@ -113,6 +115,8 @@ int mrw_model_job_next(int *ev, int *data);
 void mrw_model_job_result(int value);
 int mrw_model_job_word(int ch, int slot);
 int mrw_model_job_step_err(void);
+int mrw_model_job_handed(void);
+int mrw_model_job_gate_step(int ch, int lane, int step);
 int mrw_model_job_sp_valid(void);
 int mrw_model_job_train_status(void);
 
@@ -149,11 +153,26 @@ int mrw_model_track_convert(int k, int count, int base_word, int window, int *in
 void mrw_model_track_start(int ch);
 int mrw_model_track_read(int ch, int lsb, int msb, int *info);
 int mrw_model_track_gate_cycle(long long cycle, int running, int early, int late);
+int mrw_model_track_gate_cycle_mask(long long cycle, int process, int running, int early,
+                                    int late);
 int mrw_model_track_vote(int ch, int lane);
 int mrw_model_track_pending(int ch, int lane, int gate);
 long long mrw_model_track_gate_since(int ch, int lane);
 int mrw_model_track_apply(int ch, int lane, int gate, long long cycle);
 int mrw_model_track_write_pending(int ch);
+
+/* GATE REQUEST, flags of mrw_model_track_gate_request */
+enum {
+    MRW_GATE_HOLD = 1,    /* the channel holds its gate request in the cycle */
+    MRW_GATE_REQ = 2,     /* dfi_phyupd_req high for the gate alone in the cycle */
+    MRW_GATE_RAISE = 4,   /* the hold starts in the cycle */
+    MRW_GATE_TIMEOUT = 8, /* the request's last cycle before its time-out */
+    MRW_GATE_GIVE_UP = 16 /* the channel gives up its window in the cycle */
+};
+
+int mrw_model_track_gate_request(int ch, long long cycle, int running, int busy, int open, int ack,
+                                 int measuring, int wait, int resp);
+int mrw_model_track_gate_waiting(int ch, long long cycle);
 
 /* GATE STEP */
 int mrw_model_gate_probe_writes(int lanes, int uniform, int mask, const int *pos, int *slot,

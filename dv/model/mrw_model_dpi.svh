@@ -71,6 +71,8 @@ import "DPI-C" function int mrw_model_job_word(input int ch, input int slot);
 import "DPI-C" function int mrw_model_job_step_err();
 import "DPI-C" function int mrw_model_job_sp_valid();
 import "DPI-C" function int mrw_model_job_train_status();
+import "DPI-C" function int mrw_model_job_handed();
+import "DPI-C" function int mrw_model_job_gate_step(input int ch, input int lane, input int step);
 
 // CHANNEL GEOMETRY AND TRUE CENTRES
 import "DPI-C" function void mrw_model_chan_reset();
@@ -125,6 +127,16 @@ import "DPI-C" function longint mrw_model_track_gate_since(input int ch, input i
 import "DPI-C" function int mrw_model_track_apply(input int ch, input int lane, input int gate,
                                                   input longint cycle);
 import "DPI-C" function int mrw_model_track_write_pending(input int ch);
+import "DPI-C" function int mrw_model_track_gate_cycle_mask(input longint cycle, input int process,
+                                                            input int running, input int early,
+                                                            input int late);
+// Flags: 1 hold, 2 gate request alone, 4 hold starts, 8 last cycle before a time-out, 16 give-up
+import "DPI-C" function int mrw_model_track_gate_request(input int ch, input longint cycle,
+                                                         input int running, input int busy,
+                                                         input int open, input int ack,
+                                                         input int measuring, input int gate_wait,
+                                                         input int resp);
+import "DPI-C" function int mrw_model_track_gate_waiting(input int ch, input longint cycle);
 
 // GATE STEP
 import "DPI-C" function int mrw_model_gate_probe_writes(input int lanes, input int uniform,

@@ -56,6 +56,7 @@ typedef struct {
     int routine;
     int word[MAX_CH][MAX_SLOTS];
     int step_err;
+    int handed; /* channels handed to gate tracking, one bit each */
     int pending_gap;
     int trace; /* MRW_MODEL_TRACE set in the environment: every event on stderr */
     int events;
@@ -411,15 +412,14 @@ static int move_delay(int word, int taps)
     return mrw_split_word(position < 0 ? 0 : (position > top ? top : position));
 }
 
-/* Calibration pattern, fine gate re-centre around the trained words, new oscillator baseline */
-static void closing_pass(int ch)
+/* Calibration pattern and fine gate re-centre around the trained words. The channel then
+   belongs to gate tracking for the rest of the job. */
+static void recentre_gate(int ch)
 {
     int anchor[MAX_UNITS] = {0};
     int lanes = mrw_build.lanes;
     int start[MAX_LANES];
     int lane;
-    int count;
-    int desired;
 
     read_words(ch, &search_gate, lanes, start);
     rdqcal_mrws(ch, STEP_CLOSING);
@@ -430,20 +430,51 @@ static void closing_pass(int ch)
     while (job.eye.probe_ready)
         run_probe(ch, STEP_CLOSING, &search_gate);
     write_results(ch, STEP_CLOSING, &search_gate, lanes, start, 0);
-
-    count = osc_measure(ch, STEP_CLOSING);
-    if (!mrw_model_osc_desired(job.osc_k, count, job.word[ch][SLOT_OSC_BASE], job.osc_window,
-                               &desired) &&
-        desired != 0) {
-        int u;
-        for (u = 0; u < 8 * lanes; u++) {
-            int slot = unit_slot(&search_wr, u);
-            trim_write(ch, STEP_CLOSING, MRW_TWR_WORD, slot,
-                       move_delay(job.word[ch][slot], desired), 0);
-        }
-    }
-    trim_write(ch, STEP_CLOSING, MRW_TWR_WORD, SLOT_OSC_BASE, 0x8000 | count, 0);
+    job.handed |= 1 << ch;
+    emit(MRW_EV_HANDOVER, ch, STEP_CLOSING, 0, 0, 0, 0, 0, -1, NULL);
     step_end(ch, STEP_CLOSING, 0);
+}
+
+/* Every channel's oscillator started back to back, then each read and corrected in turn */
+static void osc_correction(void)
+{
+    int ch;
+    for (ch = 0; ch < mrw_build.num_ch; ch++)
+        command(ch, STEP_CLOSING, OP_OSC_START, 0, 0, 1, 0, -1, NULL);
+    job.pending_gap = job.osc_runtime;
+
+    for (ch = 0; ch < mrw_build.num_ch; ch++) {
+        int lsb;
+        int msb;
+        int count;
+        int desired;
+        command(ch, STEP_CLOSING, OP_MRR, job.mrt[MRT_OSC_LSB] >> 8, 0, 1, 0, -1, NULL);
+        command(ch, STEP_CLOSING, OP_MRR, job.mrt[MRT_OSC_MSB] >> 8, 0, 1, 0, -1, NULL);
+        lsb = need_result(ch, STEP_CLOSING, 1, -1) & 0xFF;
+        msb = need_result(ch, STEP_CLOSING, 1, -1) & 0x7F;
+        count = (msb << 8) | lsb;
+        if (!mrw_model_osc_desired(job.osc_k, count, job.word[ch][SLOT_OSC_BASE], job.osc_window,
+                                   &desired) &&
+            desired != 0) {
+            int u;
+            for (u = 0; u < 8 * mrw_build.lanes; u++) {
+                int slot = unit_slot(&search_wr, u);
+                trim_write(ch, STEP_CLOSING, MRW_TWR_WORD, slot,
+                           move_delay(job.word[ch][slot], desired), 0);
+            }
+        }
+        trim_write(ch, STEP_CLOSING, MRW_TWR_WORD, SLOT_OSC_BASE, 0x8000 | count, 0);
+        step_end(ch, STEP_CLOSING, 0);
+    }
+}
+
+/* Gate re-centre of every channel, then the oscillator correction of all of them */
+static void closing_pass(void)
+{
+    int ch;
+    for (ch = 0; ch < mrw_build.num_ch; ch++)
+        recentre_gate(ch);
+    osc_correction();
 }
 
 /* Vref MRWs of every channel from its words and SETTLE, then the closing pass with OSC */
@@ -456,8 +487,7 @@ static void restore_body(void)
     }
     job.pending_gap = job.settle;
     if (job.step_en & 0x80)
-        for (ch = 0; ch < mrw_build.num_ch; ch++)
-            closing_pass(ch);
+        closing_pass();
 }
 
 /* Training-mode exits and the defaults' Vref MRWs of every channel */
@@ -494,8 +524,7 @@ static void training_body(void)
             step_osc(ch);
     }
     if (job.step_en & 0x80)
-        for (ch = 0; ch < mrw_build.num_ch; ch++)
-            closing_pass(ch);
+        closing_pass();
 }
 
 static void job_body(void)
@@ -637,6 +666,25 @@ int mrw_model_job_word(int ch, int slot)
 }
 
 int mrw_model_job_step_err(void) { return job.step_err; }
+
+int mrw_model_job_handed(void) { return job.handed; }
+
+/* A gate step of a handed-over channel, applied while the job runs, moves the lane's GATE
+   and GATE_OFS words as a delta does. Returns 1 when a word saturated, -1 when the channel
+   has not been handed over. */
+int mrw_model_job_gate_step(int ch, int lane, int step)
+{
+    int slot = lane * SLOTS_PER_LANE;
+    int saturated = 0;
+    int offset_saturated = 0;
+    if (ch < 0 || ch >= MAX_CH || lane < 0 || lane >= MAX_LANES || !((job.handed >> ch) & 1))
+        return -1;
+    job.word[ch][slot + SLOT_GATE] =
+        mrw_model_delta_word(job.word[ch][slot + SLOT_GATE], step, 0, &saturated);
+    job.word[ch][slot + SLOT_GATE_OFS] =
+        mrw_model_delta_word(job.word[ch][slot + SLOT_GATE_OFS], step, 1, &offset_saturated);
+    return saturated || offset_saturated;
+}
 
 int mrw_model_job_sp_valid(void)
 {

@@ -1,5 +1,6 @@
 #include "mrw_model_int.h"
 
+#include <limits.h>
 #include <string.h>
 
 /* ------------------------------------------------------------------ */
@@ -15,7 +16,18 @@ typedef struct {
     int gate_step[MAX_LANES];  /* pending gate step, 0 none */
     long long gate_since[MAX_LANES];
     long long gate_applied[MAX_LANES];
+    long long wait_from[MAX_LANES]; /* cycles of the lane's last gate step, pending to applied */
+    long long wait_to[MAX_LANES];
     int vote[MAX_LANES];
+
+    /* gate request */
+    long long stretch; /* first cycle of the wait before a request, -1 none */
+    long long last_cycle;
+    int waited;        /* a gate step waited in the cycle before */
+    int hold;          /* the channel holds its gate request */
+    int closed;        /* cycles with a request held and the window closed */
+    int unacked;       /* cycles of the predicted request without acknowledge */
+    int withdrawn;     /* the predicted request timed out, until the hold drops */
 } track_channel_t;
 
 static struct {
@@ -54,8 +66,17 @@ static void clear_channel(track_channel_t *c, int writes, int gates)
             c->gate_step[lane] = 0;
             c->gate_since[lane] = -1;
             c->gate_applied[lane] = -(1LL << 40);
+            c->wait_to[lane] = -1;
             c->vote[lane] = 0;
         }
+    }
+    if (gates) {
+        c->stretch = -1;
+        c->waited = 0;
+        c->hold = 0;
+        c->closed = 0;
+        c->unacked = 0;
+        c->withdrawn = 0;
     }
 }
 
@@ -67,8 +88,13 @@ void mrw_model_track_reset(void)
 {
     int ch;
     memset(&track, 0, sizeof(track));
-    for (ch = 0; ch < MAX_CH; ch++)
+    for (ch = 0; ch < MAX_CH; ch++) {
+        int lane;
         clear_channel(&track.ch[ch], 1, 1);
+        for (lane = 0; lane < MAX_LANES; lane++)
+            track.ch[ch].wait_from[lane] = -1;
+        track.ch[ch].last_cycle = -1;
+    }
     track.osc_k = 0x100000;
     track.window = 0x100;
     track.track_cfg = 0x02001000;
@@ -158,20 +184,24 @@ int mrw_model_track_read(int ch, int lsb, int msb, int *info)
 /* GATE VOTES                                                         */
 /* ------------------------------------------------------------------ */
 
-/* One cycle of gate samples, one bit per lane of every channel (channel-major). A lane
-   ignores samples from the cycle its step is pending until 64 cycles after the cycle the
-   step was applied. Returns the lanes whose step became pending, same bit order. */
-int mrw_model_track_gate_cycle(long long cycle, int running, int early, int late)
+/* One cycle of gate samples, one bit per lane of every channel (channel-major), for the
+   channels of process (one bit each); running has a bit per channel whose gate loop runs.
+   A lane ignores samples from the cycle its step is pending until 64 cycles after the cycle
+   the step was applied. Returns the lanes whose step became pending, same bit order. */
+int mrw_model_track_gate_cycle_mask(long long cycle, int process, int running, int early,
+                                    int late)
 {
     int ch;
     int lane;
     int fired = 0;
-    if (!running) {
-        mrw_model_track_stop(0, 1);
-        return 0;
-    }
     for (ch = 0; ch < mrw_build.num_ch; ch++) {
         track_channel_t *c = &track.ch[ch];
+        if (!((process >> ch) & 1))
+            continue;
+        if (!((running >> ch) & 1)) {
+            clear_channel(c, 0, 1);
+            continue;
+        }
         for (lane = 0; lane < mrw_build.lanes; lane++) {
             int bit = ch * mrw_build.lanes + lane;
             if (c->gate_step[lane] != 0 || cycle <= c->gate_applied[lane] + GATE_SETTLE) {
@@ -182,12 +212,19 @@ int mrw_model_track_gate_cycle(long long cycle, int running, int early, int late
             if (c->vote[lane] == VOTE_LIMIT || c->vote[lane] == -VOTE_LIMIT) {
                 c->gate_step[lane] = c->vote[lane] > 0 ? 1 : -1;
                 c->gate_since[lane] = cycle + 1;
+                c->wait_from[lane] = cycle + 1;
+                c->wait_to[lane] = LLONG_MAX;
                 c->vote[lane] = 0;
                 fired |= 1 << bit;
             }
         }
     }
     return fired;
+}
+
+int mrw_model_track_gate_cycle(long long cycle, int running, int early, int late)
+{
+    return mrw_model_track_gate_cycle_mask(cycle, -1, running ? -1 : 0, early, late);
 }
 
 int mrw_model_track_vote(int ch, int lane) { return track.ch[ch].vote[lane]; }
@@ -227,6 +264,7 @@ int mrw_model_track_apply(int ch, int lane, int gate, long long cycle)
         c->gate_step[lane] = 0;
         c->gate_since[lane] = -1;
         c->gate_applied[lane] = cycle;
+        c->wait_to[lane] = cycle;
         c->vote[lane] = 0;
         return step;
     }
@@ -249,3 +287,86 @@ int mrw_model_track_write_pending(int ch)
             mask |= 1 << lane;
     return mask;
 }
+
+/* ------------------------------------------------------------------ */
+/* GATE REQUEST                                                       */
+/* ------------------------------------------------------------------ */
+
+static int gate_waiting(const track_channel_t *c, long long cycle)
+{
+    int lane;
+    for (lane = 0; lane < mrw_build.lanes; lane++)
+        if (c->wait_from[lane] >= 0 && c->wait_from[lane] <= cycle && cycle <= c->wait_to[lane])
+            return 1;
+    return 0;
+}
+
+/*
+ * One cycle of the gate request of channel ch, called in cycle order once every lane
+ * operation of that cycle is known. running: the gate loop runs on the channel; busy: a
+ * handshake is in progress; open, ack: the window and dfi_phyupd_ack in that cycle;
+ * measuring: a measurement holds a request. The request is held from GATE_WAIT cycles
+ * into a stretch of waiting until the cycle after the last cycle with a step waiting, and
+ * the channel gives up after TPHYUPD_RESP + 2 cycles holding a request with the window
+ * closed. The predicted request is the hold of the cycle before, withdrawn after
+ * TPHYUPD_RESP cycles without acknowledge, as seen with no measurement.
+ */
+int mrw_model_track_gate_request(int ch, long long cycle, int running, int busy, int open, int ack,
+                                 int measuring, int wait, int resp)
+{
+    track_channel_t *c = &track.ch[ch];
+    int limit = wait > 1 ? wait : 1;
+    int timeout_limit = resp > 1 ? resp : 1;
+    int waiting = gate_waiting(c, cycle);
+    int request = c->hold && !c->withdrawn && !busy;
+    int hold;
+    int flags = 0;
+
+    if (request) {
+        flags |= MRW_GATE_REQ;
+        c->unacked = ack ? 0 : c->unacked + 1;
+        if (c->unacked >= timeout_limit) {
+            flags |= MRW_GATE_TIMEOUT;
+            c->withdrawn = 1;
+        }
+    }
+
+    if (!running || busy) {
+        hold = 0;
+        c->stretch = -1;
+    } else if (c->hold) {
+        hold = waiting || c->waited;
+    } else {
+        hold = 0;
+        if (waiting) {
+            if (c->stretch < 0)
+                c->stretch = cycle;
+            if (cycle >= c->stretch + limit)
+                hold = 1;
+        } else {
+            c->stretch = -1;
+        }
+    }
+
+    c->closed = (hold || measuring) && !open ? c->closed + 1 : 0;
+    if (c->closed >= timeout_limit + 2) {
+        flags |= MRW_GATE_GIVE_UP;
+        hold = 0;
+        c->closed = 0;
+        c->stretch = -1;
+    }
+    if (hold && !c->hold)
+        flags |= MRW_GATE_RAISE;
+    if (hold)
+        flags |= MRW_GATE_HOLD;
+    else {
+        c->withdrawn = 0;
+        c->unacked = 0;
+    }
+    c->hold = hold;
+    c->waited = waiting;
+    c->last_cycle = cycle;
+    return flags;
+}
+
+int mrw_model_track_gate_waiting(int ch, long long cycle) { return gate_waiting(&track.ch[ch], cycle); }
