@@ -207,6 +207,7 @@ module mrw_tb
   logic        [15:0] cfg_gate_start [    NUM_FSP];
   int                 cfg_gate_points[    NUM_FSP];
   bit                 ctrl_track_en;
+  bit                 ctrl_gate_req_en;  // gate tracking may raise phyupd requests
 
   // Expected active and shadow contents per set point
   logic        [15:0] exp_word       [    NUM_FSP] [   NUM_CH] [SLOTS];
@@ -463,8 +464,8 @@ module mrw_tb
         fail("dfi_ctrlupd_ack without a request in the cycle before");
       if ((dfi_ctrlupd_ack & ~prev_ctrlupd_ack & ctrlupd_acked) != '0)
         fail("dfi_ctrlupd_ack raised a second time for one request");
-      if (!ctrl_track_en && (dfi_phyupd_req & ~prev_phyupd_req) != '0)
-        fail("dfi_phyupd_req raised with CTRL.TRACK_EN clear");
+      if (!ctrl_track_en && !ctrl_gate_req_en && (dfi_phyupd_req & ~prev_phyupd_req) != '0)
+        fail("dfi_phyupd_req raised with CTRL.TRACK_EN clear and no gate request expected");
       if (!fault_expected && dut.ls_safe_mismatch === 1'b1) fail("lockstep mismatch");
 
       // Training writes
@@ -1238,6 +1239,7 @@ module mrw_tb
     sb_abort           = 0;
     sb_done            = 0;
     ctrl_track_en      = 0;
+    ctrl_gate_req_en   = 0;
     apb_gap_max        = 3;
     dram_ready_pct     = 70;
     dram_jitter_pct    = 20;

@@ -8,6 +8,7 @@
   logic [15:0] dr_word     [NUM_CH] [SLOTS];
   int          dr_k;
   int          dr_window;
+  int          dr_gate_wait;   // OSC_CFG.GATE_WAIT written with the window
   int          dr_write_deltas;
   int          dr_gate_deltas;
   int          dr_step_errors;
@@ -96,6 +97,7 @@
     dr_on           = 0;
     dr_k            = 32'h10_0000;
     dr_window       = 32'h7FFF;
+    dr_gate_wait    = 16'h0400;
     dr_write_deltas = 0;
     dr_gate_deltas  = 0;
     dr_step_errors  = 0;
@@ -111,7 +113,7 @@
     apb_write(fsp_addr(f, FSP_TRACK_CFG), {16'd64, 16'(interval)});
     apb_write(fsp_addr(f, FSP_UPD_CFG), {8'h0, 12'h080, 12'(resp)});
     apb_write(fsp_addr(f, FSP_OSC_K), dr_k);
-    apb_write(16'(32'(REG_FSP2_BASE) + 32'h10 * f + 32'hC), dr_window);
+    apb_write(16'(32'(REG_FSP2_BASE) + 32'h10 * f + 32'hC), {16'(dr_gate_wait), 16'(dr_window)});
   endtask
 
   // Boot with set points 0 to sets-1 set up, and train the first trained of them against the

@@ -55,6 +55,29 @@
   int          tk_prev_xfer_part;
   int          tk_open_wait;
 
+  // Channels the closing pass handed to gate tracking while the job runs
+  bit          tk_handed       [NUM_CH];
+  longint      tk_handed_at    [NUM_CH];   // cycle of the channel's last re-centred word
+  bit          tk_job_on;                  // a scored job runs
+  longint      tk_job_last;                // cycle of the job's last training write, -1 unknown
+  longint      tk_votes_done;              // last cycle whose gate samples were counted
+  bit          tk_complete_prev;
+  int          tk_job_wait;
+  logic [NUM_LANES-1:0] tk_early_hist [8];
+  logic [NUM_LANES-1:0] tk_late_hist  [8];
+  logic [NUM_CH-1:0]    tk_job_qual_hist [4];  // gate steps may land without a window
+
+  // Gate requests, per-cycle history as above
+  logic [NUM_CH-1:0] tk_gate_on_hist  [4];
+  logic [NUM_CH-1:0] tk_req_hist      [4];
+  logic [NUM_CH-1:0] tk_ack_hist      [4];
+  bit                tk_busy_hist     [4];
+  bit                tk_osc_en_hist   [4];
+  logic [NUM_CH-1:0] tk_gate_hold;             // model, in the last cycle evaluated
+  longint      tk_gate_rise_at [NUM_CH];
+  longint      tk_open_from    [NUM_CH];       // first cycle of the channel's open window
+  int          tk_live_count;
+
   // Forced oscillator counts, one per OSC_START of the channel
   int          tk_force        [NUM_CH][$];
   int          tk_force_now    [NUM_CH];
@@ -76,6 +99,12 @@
   int          tk_rejects;
   int          tk_gate_fired;
   int          tk_cancels;
+  int          tk_job_gate_ops;
+  int          tk_gate_raises;
+  int          tk_gate_timeouts;
+  int          tk_gate_giveups;
+  int          tk_req_checked;
+  int          tk_gate_wait_worst;             // pending to applied, gate requests only
   longint      tk_last_gate_at;
   bit          tk_debug;
   int          phase_wanted_q[2] = '{TK_STARTED, TK_MSB};
@@ -142,6 +171,60 @@
   function automatic void tk_end();
     tk_on     = 0;
     tk_synced = 0;
+  endfunction
+
+  // After the next handshake the model takes the words of the scored job
+  function automatic void tk_begin_job(int f);
+    tk_begin(f, 0);
+    tk_known = 1;
+    tk_arm   = -2;
+  endfunction
+
+  // Called by the job scoreboard at the start and end of every scored job
+  function automatic void tk_job_begin();
+    tk_job_on   = 1;
+    tk_job_last = -1;
+    for (int ch = 0; ch < NUM_CH; ch++) tk_handed[ch] = 0;
+  endfunction
+
+  function automatic void tk_job_end(longint at);
+    tk_job_last = at;
+  endfunction
+
+  function automatic bit tk_job_running(longint at);
+    return tk_job_on && (tk_job_last < 0 || at <= tk_job_last + 3);
+  endfunction
+
+  function automatic int tk_handed_mask();
+    int mask;
+    mask = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) if (tk_handed[ch]) mask |= 1 << ch;
+    return mask;
+  endfunction
+
+  // The closing pass handed ch over after its training write in cycle at. The model starts
+  // from the job's words, and the samples of the cycles already passed are counted now.
+  function automatic void tk_handover(int ch, longint at);
+    int ctrl;
+    int fired;
+    if (ch < 0 || ch >= NUM_CH) return;
+    if (tk_votes_done - at > 7) begin
+      fail($sformatf("ch %0d: hand-over of cycle %0d seen in cycle %0d, too late to count its samples",
+                     ch, at, cycle));
+      return;
+    end
+    for (int slot = 0; slot < SLOTS; slot++)
+      mrw_model_track_set_word(ch, slot, mrw_model_job_word(ch, slot));
+    void'(mrw_model_track_gate_cycle_mask(at, 1 << ch, 0, 0, 0));
+    tk_handed[ch]    = 1;
+    tk_handed_at[ch] = at;
+    ctrl             = tk_reg(REG_CTRL);
+    for (longint c = at + 1; c <= tk_votes_done; c++) begin
+      fired = mrw_model_track_gate_cycle_mask(c, 1 << ch, (ctrl[2] && fault !== 1'b1) ? 1 << ch : 0,
+                                              int'(tk_early_hist[c%8]), int'(tk_late_hist[c%8]));
+      if (fired != 0) $display("[%0d] ch %0d: gate step pending at the hand-over", cycle, ch);
+    end
+    $display("[%0d] ch %0d handed to gate tracking after the training write of cycle %0d", cycle, ch, at);
   endfunction
 
   // Owed responses are followed at every cycle, so the queue stays aligned over jobs
@@ -304,31 +387,53 @@
     int step;
     int seen;
     string what;
-    what = $sformatf("ch %0d lane %0d %s step applied in cycle %0d", ch, lane,
-                     gate ? "gate" : "write", at);
-    if (!tk_open_hist[2][ch]) fail($sformatf("%s: window closed in that cycle", what));
-    if (gate ? !(tk_gate_run_hist[2] || tk_gate_run_hist[1] || tk_gate_run_hist[3]) :
-               !(tk_wr_run_hist[2] || tk_wr_run_hist[1] || tk_wr_run_hist[3]))
-      fail($sformatf("%s: its loop is not running", what));
+    bit job_op;
+    what   = $sformatf("ch %0d lane %0d %s step applied in cycle %0d", ch, lane,
+                       gate ? "gate" : "write", at);
+    job_op = gate && tk_job_qual_hist[2][ch];
+    if (job_op) what = {what, " during the job"};
+    if (!job_op) begin
+      if (!tk_open_hist[2][ch]) fail($sformatf("%s: window closed in that cycle", what));
+      if (gate ? !(tk_gate_run_hist[2] || tk_gate_run_hist[1] || tk_gate_run_hist[3]) :
+                 !(tk_wr_run_hist[2] || tk_wr_run_hist[1] || tk_wr_run_hist[3]))
+        fail($sformatf("%s: its loop is not running", what));
+    end
     for (int c = 0; c < NUM_CH; c++)
       for (int l = 0; l < L; l++)
         for (int g = 0; g < 2; g++)
-          if (tk_key(c, l, g == 0) < tk_key(ch, lane, gate) && tk_open_hist[2][c] &&
-              (g == 0 ? tk_gate_run_hist[2] : tk_wr_run_hist[2]) &&
+          if (tk_key(c, l, g == 0) < tk_key(ch, lane, gate) &&
+              ((tk_open_hist[2][c] && (g == 0 ? tk_gate_run_hist[2] : tk_wr_run_hist[2])) ||
+               (g == 0 && tk_job_qual_hist[2][c])) &&
               tk_sure_pending(c, l, g == 0, at))
             fail($sformatf("%s before the pending %s step of ch %0d lane %0d", what,
                            g == 0 ? "gate" : "write", c, l));
 
     if (gate) begin
-      seen = tk_linear(trim_gate[(ch*L+lane)*16+:16]) - tk_linear(tk_prev_gate[(ch*L+lane)*16+:16]);
-      step = mrw_model_track_apply(ch, lane, 1, at);
+      longint since;
+      seen  = tk_linear(trim_gate[(ch*L+lane)*16+:16]) - tk_linear(tk_prev_gate[(ch*L+lane)*16+:16]);
+      since = mrw_model_track_gate_since(ch, lane);
+      step  = mrw_model_track_apply(ch, lane, 1, at);
       tk_gate_ops++;
       tk_last_gate_at = at;
       if (step == 0) begin
         fail($sformatf("%s: the model has no gate step pending (moved %0d)", what, seen));
         return;
       end
-      if (tk_known && trim_gate[(ch*L+lane)*16+:16] !==
+      if (job_op) begin
+        tk_job_gate_ops++;
+        if (mrw_model_job_gate_step(ch, lane, step) < 0)
+          fail($sformatf("%s: the job model has not handed the channel over", what));
+        $display("[%0d] %s: %0d", cycle, what, step);
+      end else begin
+        if (at - since > tk_gate_wait_worst) tk_gate_wait_worst = int'(at - since);
+
+        // Alone, a gate step goes in the first cycles of the window its request opened
+        if (!tk_osc_en_hist[2] && !tk_osc_en_hist[3] &&
+            at > ((since > tk_open_from[ch]) ? since : tk_open_from[ch]) + 2 * NUM_LANES)
+          fail($sformatf("%s: pending from cycle %0d, window open from cycle %0d", what, since,
+                         tk_open_from[ch]));
+      end
+      if ((tk_known || job_op) && trim_gate[(ch*L+lane)*16+:16] !==
                       16'(mrw_model_track_word(ch, lane * SLOTS_PER_LANE + SLOT_GATE)))
         fail($sformatf("%s: gate 0x%04h, model 0x%04h (step %0d)", what,
                        trim_gate[(ch*L+lane)*16+:16],
@@ -392,6 +497,73 @@
       fail("a trim other than write DQ and gate moved while tracking");
   endfunction
 
+  // Gate steps of handed-over channels while the job runs. A channel's gate words are no
+  // longer written by the job, and its own last word is on the bus well before any step
+  // could land.
+  function automatic void tk_job_bus();
+    int ops;
+    ops = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!tk_handed[ch] || cycle < tk_handed_at[ch] + 8) continue;
+      for (int lane = 0; lane < L; lane++)
+        if (trim_gate[(ch*L+lane)*16+:16] !== tk_prev_gate[(ch*L+lane)*16+:16]) begin
+          tk_operation(ch, lane, 1, cycle - 2);
+          ops++;
+        end
+    end
+    if (ops > 1) fail($sformatf("%0d gate steps applied in cycle %0d of the job", ops, cycle - 2));
+  endfunction
+
+  // Gate request of every channel in the cycle two back, whose lane operations are known
+  // now. With oscillator tracking off the request is the gate's alone and is compared
+  // cycle by cycle.
+  function automatic void tk_gate_requests();
+    longint at;
+    int     gate_wait;
+    int     resp;
+    int     flags;
+    at   = cycle - 2;
+    gate_wait = tk_reg(tk_osc_cfg_addr(tk_fsp)) >>> 16;
+    resp = tk_reg(fsp_addr(tk_fsp, FSP_UPD_CFG)) & 32'hFFF;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      bit measuring;
+      bit alone;
+      measuring = tk_osc_en_hist[2] && (tk_phase[ch] != TK_IDLE ||
+                                        mrw_model_track_write_pending(ch) != 0 || tk_req_hist[2][ch]);
+      flags = mrw_model_track_gate_request(ch, at, int'(tk_gate_on_hist[2][ch]), int'(tk_busy_hist[2]),
+                                           int'(tk_open_hist[2][ch]), int'(tk_ack_hist[2][ch]),
+                                           int'(measuring), gate_wait, resp);
+      tk_gate_hold[ch] = flags[0];
+      if (flags[2]) begin
+        tk_gate_raises++;
+        tk_gate_rise_at[ch] = at + 1;
+        if (tk_debug) $display("[%0d] tk: ch %0d gate request held from cycle %0d", cycle, ch, at);
+      end
+      if (flags[3]) tk_gate_timeouts++;
+      if (flags[4]) begin
+        tk_gate_giveups++;
+        $display("[%0d] ch %0d: window given up in cycle %0d with a gate step waiting", cycle, ch, at);
+      end
+      alone = tk_on && tk_synced && tk_live_count > 4 && tk_phase[ch] == TK_IDLE &&
+          mrw_model_track_write_pending(ch) == 0 && !tk_busy_hist[0] && !tk_busy_hist[3];
+      for (int i = 0; i < 4; i++)
+        if (tk_osc_en_hist[i] || tk_gate_on_hist[i][ch] != tk_gate_on_hist[2][ch]) alone = 0;
+      if (alone) begin
+        tk_req_checked++;
+        if (tk_req_hist[2][ch] != flags[1])
+          fail($sformatf("ch %0d: dfi_phyupd_req %0d in cycle %0d, the gate request rule gives %0d (GATE_WAIT %0d, TPHYUPD_RESP %0d)",
+                         ch, tk_req_hist[2][ch], at, flags[1], gate_wait, resp));
+      end
+    end
+  endfunction
+
+  // The measurement's request may stay up for a gate request
+  function automatic bit tk_gate_involved(int ch);
+    if (tk_gate_hold[ch] || cycle - tk_last_gate_at < 8) return 1;
+    for (int lane = 0; lane < L; lane++) if (mrw_model_track_pending(ch, lane, 1) != 0) return 1;
+    return 0;
+  endfunction
+
   function automatic void tk_snapshot();
     tk_prev_wr   = trim_wr_dq;
     tk_prev_gate = trim_gate;
@@ -403,10 +575,14 @@
 
   always @(posedge clk) begin
     logic [NUM_CH-1:0] open;
+    logic [NUM_CH-1:0] job_run;
+    logic [NUM_CH-1:0] job_qual;
+    logic [NUM_CH-1:0] gate_on;
     int                ctrl;
     bit                bus_live;
     bit                wr_run;
     bit                gate_run;
+    bit                busy;
     int                early;
     int                late;
     int                resp;
@@ -416,41 +592,86 @@
       tk_open_hist[i]     = tk_open_hist[i-1];
       tk_wr_run_hist[i]   = tk_wr_run_hist[i-1];
       tk_gate_run_hist[i] = tk_gate_run_hist[i-1];
+      tk_job_qual_hist[i] = tk_job_qual_hist[i-1];
+      tk_gate_on_hist[i]  = tk_gate_on_hist[i-1];
+      tk_req_hist[i]      = tk_req_hist[i-1];
+      tk_ack_hist[i]      = tk_ack_hist[i-1];
+      tk_busy_hist[i]     = tk_busy_hist[i-1];
+      tk_osc_en_hist[i]   = tk_osc_en_hist[i-1];
     end
-    ctrl                = tk_reg(REG_CTRL);
-    wr_run              = ctrl[1] && dfi_init_complete === 1'b1 && fault !== 1'b1;
-    gate_run            = ctrl[2] && dfi_init_complete === 1'b1 && fault !== 1'b1;
+    ctrl     = tk_reg(REG_CTRL);
+    busy     = dfi_init_complete !== 1'b1 || dfi_init_start === 1'b1;
+    wr_run   = ctrl[1] && dfi_init_complete === 1'b1 && fault !== 1'b1;
+    gate_run = ctrl[2] && dfi_init_complete === 1'b1 && fault !== 1'b1;
+
+    // Handed-over channels run their gate loop through the rest of the handshake, and their
+    // steps land without a window while the job runs
+    job_run  = '0;
+    job_qual = '0;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      if (tk_handed[ch] && dfi_init_complete !== 1'b1 && ctrl[2] && fault !== 1'b1) begin
+        job_run[ch]  = 1'b1;
+        job_qual[ch] = tk_job_running(cycle);
+      end
+    gate_on = gate_run ? '1 : job_run;
+    for (int ch = 0; ch < NUM_CH; ch++) if (open[ch] && !tk_open_hist[1][ch]) tk_open_from[ch] = cycle;
     tk_open_hist[0]     = open;
     tk_wr_run_hist[0]   = wr_run;
     tk_gate_run_hist[0] = gate_run;
+    tk_job_qual_hist[0] = job_qual;
+    tk_gate_on_hist[0]  = gate_on;
+    tk_req_hist[0]      = dfi_phyupd_req;
+    tk_ack_hist[0]      = dfi_phyupd_ack;
+    tk_busy_hist[0]     = busy;
+    tk_osc_en_hist[0]   = ctrl[1];
+    early = 0;
+    late  = 0;
+    for (int unit = 0; unit < NUM_LANES; unit++) begin
+      early[unit] = phy_gate_early[unit] === 1'b1;
+      late[unit]  = phy_gate_late[unit] === 1'b1;
+    end
+    tk_early_hist[cycle%8] = NUM_LANES'(early);
+    tk_late_hist[cycle%8]  = NUM_LANES'(late);
 
     if (!rst_n) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         tk_owed[ch].delete();
         tk_rsp_mid[ch] = 0;
+        tk_handed[ch]  = 0;
       end
       tk_offer_on = 0;
       tk_synced   = 0;
+      tk_job_on   = 0;
     end else begin
       // Loads reach the trim bus only after dfi_init_start falls or at a fault
       if (tk_synced && (fault === 1'b1 || (dfi_init_complete !== 1'b1 && dfi_init_start !== 1'b1))) begin
         tk_synced = 0;
         if (tk_on) $display("[%0d] tracking scoreboard paused for a load", cycle);
       end
-      if (tk_on && !tk_synced && (!tk_known || tk_arm >= 0) && dfi_init_complete === 1'b1 &&
+      if (tk_on && !tk_synced && (!tk_known || tk_arm != -1) && dfi_init_complete === 1'b1 &&
           fault !== 1'b1) begin
         tk_synced = 1;
-        mrw_model_track_stop(1, 1);
+
+        // Gate loops of handed-over channels go on without a break
+        mrw_model_track_stop(1, 0);
+        void'(mrw_model_track_gate_cycle_mask(cycle, ~tk_handed_mask(), 0, 0, 0));
         if (tk_arm >= 0) begin
           tk_fsp = tk_arm;
           for (int ch = 0; ch < NUM_CH; ch++)
             for (int slot = 0; slot < SLOTS; slot++)
               mrw_model_track_set_word(ch, slot, int'(exp_word[tk_arm][ch][slot]));
           tk_arm = -1;
+        end else if (tk_arm == -2) begin
+          for (int ch = 0; ch < NUM_CH; ch++)
+            for (int slot = 0; slot < SLOTS; slot++)
+              mrw_model_track_set_word(ch, slot, mrw_model_job_word(ch, slot));
+          tk_arm = -1;
         end
         for (int ch = 0; ch < NUM_CH; ch++) tk_phase[ch] = TK_IDLE;
+        tk_live_count = 0;
       end
       bus_live = tk_on && tk_synced;
+      tk_live_count++;
 
       if (bus_live && tk_bus_live_prev) begin
         // Drops of the starts offered two cycles ago, after the operations before them
@@ -462,9 +683,40 @@
             tk_steps_check[ch] = -1;
             tk_sure_from[ch]   = -1;
           end
+      end else if (tk_handed_mask() != 0) begin
+        tk_job_bus();
       end
       tk_commands();
       tk_responses();
+
+      // Gate votes of this cycle, every channel while tracking runs, else the handed-over ones
+      fired = 0;
+      if (bus_live)
+        fired = mrw_model_track_gate_cycle(cycle, gate_run, early, late);
+      else if (tk_handed_mask() != 0)
+        fired = mrw_model_track_gate_cycle_mask(cycle, tk_handed_mask(), int'(job_run), early, late);
+      tk_votes_done = cycle;
+      for (int unit = 0; unit < NUM_LANES; unit++)
+        if (fired[unit]) begin
+          tk_gate_fired++;
+          $display("[%0d] ch %0d lane %0d: gate step %0d pending", cycle, unit / L, unit % L,
+                   mrw_model_track_pending(unit / L, unit % L, 1));
+        end
+      if (bus_live || tk_handed_mask() != 0) tk_gate_requests();
+
+      // Every surely pending gate step of a handed-over channel lands while the job runs
+      if (!bus_live && job_qual != '0) begin
+        bit waiting;
+        waiting = 0;
+        for (int ch = 0; ch < NUM_CH; ch++)
+          for (int lane = 0; lane < L; lane++)
+            if (job_qual[ch] && tk_sure_pending(ch, lane, 1, cycle)) waiting = 1;
+        tk_job_wait = waiting ? tk_job_wait + 1 : 0;
+        if (tk_job_wait == 64 + 2 * NUM_LANES)
+          fail("gate steps of handed-over channels pending for 64 cycles of the job without a lane operation");
+      end else begin
+        tk_job_wait = 0;
+      end
 
       // The register model sees a CTRL write up to a cycle away from the block, so pending
       // write steps are dropped once the loop has been off for three samples
@@ -478,19 +730,6 @@
             tk_conv_until[ch]  = -1;
           end
         end
-        early = 0;
-        late  = 0;
-        for (int unit = 0; unit < NUM_LANES; unit++) begin
-          early[unit] = phy_gate_early[unit] === 1'b1;
-          late[unit]  = phy_gate_late[unit] === 1'b1;
-        end
-        fired = mrw_model_track_gate_cycle(cycle, gate_run, early, late);
-        for (int unit = 0; unit < NUM_LANES; unit++)
-          if (fired[unit]) begin
-            tk_gate_fired++;
-            $display("[%0d] ch %0d lane %0d: gate step %0d pending", cycle, unit / L, unit % L,
-                     mrw_model_track_pending(unit / L, unit % L, 1));
-          end
 
         // Request drop times and reads cancelled by a closed window
         resp = tk_reg(fsp_addr(tk_fsp, FSP_UPD_CFG)) & 32'hFFF;
@@ -513,12 +752,12 @@
             end
           end
           if (tk_req_low_at[ch] == cycle) begin
-            if (dfi_phyupd_req[ch] !== 1'b0)
+            if (dfi_phyupd_req[ch] !== 1'b0 && !tk_gate_involved(ch))
               fail($sformatf("ch %0d: dfi_phyupd_req still high after its measurement ended", ch));
             tk_req_low_at[ch] = -1;
           end
           if (tk_req_low_by[ch] >= 0) begin
-            if (dfi_phyupd_req[ch] !== 1'b1) tk_req_low_seen[ch] = 1;
+            if (dfi_phyupd_req[ch] !== 1'b1 || tk_gate_involved(ch)) tk_req_low_seen[ch] = 1;
             if (tk_req_low_by[ch] == cycle) begin
               if (!tk_req_low_seen[ch])
                 fail($sformatf("ch %0d: request held %0d cycles after a read with no step", ch,
@@ -552,9 +791,17 @@
         end
       end
       if (bus_live && (trim_gate !== tk_prev_gate || trim_wr_dq !== tk_prev_wr)) tk_open_wait = 0;
+      if (trim_gate !== tk_prev_gate) tk_job_wait = 0;
       tk_snapshot();
       tk_bus_live_prev = bus_live;
+
+      // The handshake's end returns handed-over channels to the usual rules
+      if (dfi_init_complete === 1'b1 && !tk_complete_prev) begin
+        for (int ch = 0; ch < NUM_CH; ch++) tk_handed[ch] = 0;
+        tk_job_on = 0;
+      end
     end
+    tk_complete_prev = dfi_init_complete === 1'b1;
   end
 
   initial begin
@@ -575,10 +822,33 @@
     tk_rejects        = 0;
     tk_gate_fired     = 0;
     tk_cancels        = 0;
+    tk_job_on         = 0;
+    tk_job_last       = -1;
+    tk_votes_done     = 0;
+    tk_complete_prev  = 0;
+    tk_job_wait       = 0;
+    tk_job_gate_ops   = 0;
+    tk_gate_raises    = 0;
+    tk_gate_timeouts  = 0;
+    tk_gate_giveups   = 0;
+    tk_req_checked    = 0;
+    tk_gate_wait_worst = 0;
+    tk_live_count     = 0;
+    tk_gate_hold      = '0;
     for (int i = 0; i < 4; i++) begin
       tk_open_hist[i]     = '0;
       tk_wr_run_hist[i]   = 0;
       tk_gate_run_hist[i] = 0;
+      tk_job_qual_hist[i] = '0;
+      tk_gate_on_hist[i]  = '0;
+      tk_req_hist[i]      = '0;
+      tk_ack_hist[i]      = '0;
+      tk_busy_hist[i]     = 1;
+      tk_osc_en_hist[i]   = 0;
+    end
+    for (int i = 0; i < 8; i++) begin
+      tk_early_hist[i] = '0;
+      tk_late_hist[i]  = '0;
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       tk_phase[ch]        = TK_IDLE;
@@ -594,6 +864,10 @@
       tk_force_now[ch]    = -1;
       tk_read_done[ch]    = -1;
       tk_conv_until[ch]   = -1;
+      tk_handed[ch]       = 0;
+      tk_handed_at[ch]    = -1;
+      tk_gate_rise_at[ch] = -1;
+      tk_open_from[ch]    = -1;
     end
   end
 
@@ -714,7 +988,7 @@
     apb_write(fsp_addr(f, FSP_TRACK_CFG), {16'(runtime), 16'(interval)});
     apb_write(fsp_addr(f, FSP_UPD_CFG), {8'h0, 12'h080, 12'(resp)});
     apb_write(fsp_addr(f, FSP_OSC_K), 32'(k));
-    apb_write(tk_osc_cfg_addr(f), 32'(window));
+    apb_write(tk_osc_cfg_addr(f), {16'(dr_gate_wait), 16'(window)});
   endtask
 
   // Loops off, then no window open for a few cycles. APB transfers start on a rising edge.
@@ -1271,11 +1545,183 @@
     tk_end();
   endtask
 
+  // Gate drift with oscillator tracking off and no ctrlupd request: each gate step raises
+  // its channel's phyupd request GATE_WAIT cycles into its wait (checked cycle by cycle),
+  // and lands in the first cycles of the window the grant opens
+  task automatic tk_gate_phyupd();
+    int          gate_wait;
+    int          resp;
+    int          cycles;
+    logic [31:0] data;
+    if (!$value$plusargs("TRACK_RUN=%d", cycles)) cycles = 60_000;
+    tk_boot(1, 1, DR_STEPS);
+    gate_wait    = $urandom_range(600, 1);
+    resp         = $urandom_range(80, 16);
+    dr_gate_wait = gate_wait;
+    tk_config(0, 30_000, 64, resp, 32'h10_0000, 32'h7FFF);
+    dr_gate_wait = 16'h0400;
+    $display("GATE_WAIT %0d, TPHYUPD_RESP %0d", gate_wait, resp);
+    tk_begin(0, 1);
+    tk_clear_irq();
+    apb_write(REG_IRQ_STATUS, 32'h10);
+    apb_write(REG_PHYUPD_TO, 32'h0);
+    dram.start_drift(0, $urandom_range(1) ? 1200 : -1200);
+    corner_drive_on  = 0;
+    dfi_ctrlupd_req  = '0;
+    ctrl_gate_req_en = 1;
+    tk_run(4, 8);
+    dram.gate_monitor_on = 1;
+    tr_gate_monitor      = 1;
+    repeat (cycles) @(posedge clk);
+    tr_gate_monitor      = 0;
+    dram.gate_monitor_on = 0;
+    @(negedge clk);
+    phy_gate_early       = '0;
+    phy_gate_late        = '0;
+    repeat (gate_wait + 200) @(posedge clk);
+    tk_quiet();
+    ctrl_gate_req_en = 0;
+    $display("%0d gate steps, %0d gate requests, %0d time-outs, %0d request cycles compared, worst %0d cycles from pending to applied",
+             tk_gate_ops, tk_gate_raises, tk_gate_timeouts, tk_req_checked, tk_gate_wait_worst);
+    if (tk_gate_ops < NUM_CH * L) fail($sformatf("stimulus: %0d gate steps", tk_gate_ops));
+    if (tk_gate_raises == 0) fail("stimulus: no gate request");
+    for (int ch = 0; ch < NUM_CH; ch++)
+      for (int lane = 0; lane < L; lane++)
+        if (mrw_model_track_pending(ch, lane, 1) != 0)
+          fail($sformatf("ch %0d lane %0d: gate step still pending at the end", ch, lane));
+    apb_read(REG_PHYUPD_TO, data);
+    check_eq("PHYUPD_TIMEOUTS", longint'(data[15:0]), longint'(tk_gate_timeouts));
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.PHYUPD_TIMEOUT", longint'(data[4]), longint'(tk_gate_timeouts > 0));
+    tk_check("after gate steps through phyupd windows");
+    tk_check_irq("after gate steps through phyupd windows");
+    tk_end();
+  endtask
+
+  // A gate step on one lane of every channel in the same cycles while the controller
+  // withholds every phyupd acknowledge: each request high TPHYUPD_RESP cycles, raised again
+  // GATE_WAIT + TPHYUPD_RESP + 2 cycles after the previous one, every time-out counted with
+  // the channels' simultaneous ones one each, and no trim moved. Granted, each step lands
+  // and the request falls.
+  task automatic tk_gate_phyupd_withhold();
+    int          gate_wait;
+    int          resp;
+    int          period;
+    int          rounds;
+    int          lane     [NUM_CH];
+    int          unit;
+    int          falls;
+    longint      since    [NUM_CH];
+    longint      lo;
+    longint      start;
+    bit          late;
+    logic [31:0] data;
+    tk_boot(1, 1, DR_STEPS);
+    gate_wait    = $urandom_range(300, 1);
+    resp         = $urandom_range(80, 1);
+    period       = gate_wait + resp + 2;
+    rounds       = 4;
+    dr_gate_wait = gate_wait;
+    tk_config(0, 30_000, 64, resp, 32'h10_0000, 32'h7FFF);
+    dr_gate_wait = 16'h0400;
+    $display("GATE_WAIT %0d, TPHYUPD_RESP %0d", gate_wait, resp);
+    tk_begin(0, 1);
+    tk_clear_irq();
+    apb_write(REG_IRQ_STATUS, 32'h10);
+    apb_write(REG_PHYUPD_TO, 32'h0);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      dr_rise[ch].delete();
+      dr_fall[ch].delete();
+      lane[ch] = $urandom_range(L - 1);
+    end
+    extra_ack_on     = 1;
+    extra_ack        = '0;
+    ctrl_gate_req_en = 1;
+    tk_run(4, 8);
+    snapshot_trims();
+
+    // Eight samples on one lane of every channel
+    late            = $urandom_range(1);
+    corner_drive_on = 1;
+    @(negedge clk);
+    lo = cycle + 2;
+    while (1) begin
+      @(negedge clk);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        unit                    = ch * L + lane[ch];
+        corner_gate_late[unit]  = late && cycle >= lo && cycle < lo + 8;
+        corner_gate_early[unit] = !late && cycle >= lo && cycle < lo + 8;
+      end
+      if (cycle >= lo + 8) break;
+    end
+    repeat (4) @(posedge clk);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      since[ch] = mrw_model_track_gate_since(ch, lane[ch]);
+      if (mrw_model_track_pending(ch, lane[ch], 1) == 0)
+        fail($sformatf("stimulus: ch %0d lane %0d has no gate step pending", ch, lane[ch]));
+    end
+    repeat (rounds * period + 8) @(posedge clk);
+    if (!trims_unchanged()) fail("trims moved while every phyupd request was withheld");
+
+    // Rises, highs and the counter
+    falls = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (dr_rise[ch].size() < rounds) begin
+        fail($sformatf("ch %0d: %0d requests in %0d cycles, %0d expected", ch, dr_rise[ch].size(),
+                       rounds * period, rounds));
+        continue;
+      end
+      check_eq($sformatf("ch %0d: first request rise", ch), dr_rise[ch][0],
+               since[ch] + longint'((gate_wait > 1) ? gate_wait : 1) + 1);
+      foreach (dr_fall[ch][i]) begin
+        check_eq($sformatf("ch %0d: cycles high of request %0d", ch, i), dr_fall[ch][i] - dr_rise[ch][i],
+                 longint'((resp > 1) ? resp : 1));
+        if (i > 0)
+          check_eq($sformatf("ch %0d: cycles between requests %0d and %0d", ch, i - 1, i),
+                   dr_rise[ch][i] - dr_rise[ch][i-1], longint'(period));
+        falls++;
+      end
+    end
+    apb_read(REG_PHYUPD_TO, data);
+    check_eq("PHYUPD_TIMEOUTS after the withheld requests", longint'(data[15:0]), longint'(falls));
+    check_eq("model time-outs", longint'(tk_gate_timeouts), longint'(falls));
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.PHYUPD_TIMEOUT", longint'(data[4]), 1);
+    apb_write(REG_IRQ_STATUS, 32'h10);
+
+    // Granted at once from now on
+    start = cycle;
+    while (cycle - start < 4 * period + 200) begin
+      bit left;
+      @(negedge clk);
+      extra_ack = dfi_phyupd_req;
+      left      = 0;
+      for (int ch = 0; ch < NUM_CH; ch++) if (mrw_model_track_pending(ch, lane[ch], 1) != 0) left = 1;
+      if (!left && cycle - tk_last_gate_at > 8) break;
+    end
+    repeat (8) @(negedge clk);
+    if (dfi_phyupd_req !== '0) fail($sformatf("dfi_phyupd_req 0x%0h after every gate step landed", dfi_phyupd_req));
+    for (int ch = 0; ch < NUM_CH; ch++)
+      if (mrw_model_track_pending(ch, lane[ch], 1) != 0)
+        fail($sformatf("ch %0d lane %0d: gate step not applied after the grant", ch, lane[ch]));
+    apb_read(REG_PHYUPD_TO, data);
+    check_eq("PHYUPD_TIMEOUTS after the grant", longint'(data[15:0]), longint'(tk_gate_timeouts));
+    extra_ack_on = 0;
+    tk_quiet();
+    ctrl_gate_req_en = 0;
+    $display("%0d gate requests, %0d time-outs, %0d give-ups, %0d request cycles compared",
+             tk_gate_raises, tk_gate_timeouts, tk_gate_giveups, tk_req_checked);
+    tk_check("after the withheld gate requests");
+    tk_check_irq("after the withheld gate requests");
+    tk_end();
+  endtask
+
   // DISPATCH
   task automatic track_tests(input string name, output bit ran);
     ran = name inside {"track_window_edge", "track_k_runtime", "track_large_drift",
                          "track_cut_window", "track_gate_burst", "track_switch_pending",
-                         "track_drift_run", "track_restore", "track_read_cancel"};
+                         "track_drift_run", "track_restore", "track_read_cancel",
+                         "gate_phyupd", "gate_phyupd_withhold"};
     if (!ran) return;
     corner_running = 1;
     case (name)
@@ -1288,6 +1734,8 @@
       "track_drift_run":      tk_drift_run();
       "track_restore":        tk_restore_tracked();
       "track_read_cancel":    tk_read_cancel();
+      "gate_phyupd":          tk_gate_phyupd();
+      "gate_phyupd_withhold": tk_gate_phyupd_withhold();
       default:                fail($sformatf("unknown tracking test %s", name));
     endcase
   endtask

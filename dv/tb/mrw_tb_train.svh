@@ -121,6 +121,7 @@
   localparam int EV_CMD = 2;
   localparam int EV_RESULT = 3;
   localparam int EV_STEP = 4;
+  localparam int EV_HANDOVER = 5;
 
   int  sb_step_err;
   int  sb_events;
@@ -188,10 +189,12 @@
     end else begin
       mrw_model_job_begin_regs(f);
     end
+    tk_job_begin();
     forever begin
       kind = mrw_model_job_next(ev, data);
       if (kind == EV_END) begin
         sb_step_err = ev[4] & 8'hFF;
+        tk_job_end(last_at);
         break;
       end
       case (kind)
@@ -249,6 +252,9 @@
         EV_STEP: begin
           if (ev[4] != 0) $display("f %0d ch %0d step %0d: error", f, ev[0], ev[1]);
         end
+
+        // Gate tracking of the channel from the cycle after its last re-centred word
+        EV_HANDOVER: tk_handover(ev[0], last_at);
 
         default: begin
           fail($sformatf("model returned event type %0d", kind));
@@ -744,7 +750,7 @@
     void'($value$plusargs("DRIFT=%d", drift));
     boot_train(sets, step_en);
     for (int f = 0; f < sets; f++) begin
-      if (drift != 0) apb_write(16'(32'(REG_FSP2_BASE) + 32'h10 * f + 32'hC), 32'h1000);
+      if (drift != 0) apb_write(16'(32'(REG_FSP2_BASE) + 32'h10 * f + 32'hC), 32'h0400_1000);
       train_job(f, f == 0);
       check_job(f);
     end
@@ -840,7 +846,7 @@
     osc_k = longint'(30_000) * shortest;
     if (osc_k > 64'h00FF_FFFF) osc_k = 64'h00FF_FFFF;
     apb_write(fsp_addr(0, FSP_OSC_K), 32'(osc_k));
-    apb_write(16'(32'(REG_FSP2_BASE) + 32'hC), 32'h1000);
+    apb_write(16'(32'(REG_FSP2_BASE) + 32'hC), 32'h0400_1000);
     dram.osc_k = osc_k;
     $display("rate %0d MT/s, OSC_K %0d, write DQS-to-DQ delay %0d taps on ch 0", rate, osc_k,
              dram.dqs2dq_taps(0));
@@ -1201,7 +1207,7 @@
     end
     window = int'(count + count / 4 + 16);
     if (window > 32'h7FFF) window = 32'h7FFF;
-    apb_write(16'(32'(REG_FSP2_BASE) + 32'hC), 32'(window));
+    apb_write(16'(32'(REG_FSP2_BASE) + 32'hC), {16'h0400, 16'(window)});
     apb_read(fsp_addr(0, FSP_TRACK_CFG), data);
     interval = (data[15:0] == 0) ? 1 : int'(data[15:0]);
     $display("rate %0d MT/s, OSC_K %0d, window %0d counts, interval %0d cycles, write DQS-to-DQ delay %0d taps on ch 0",
@@ -1234,10 +1240,12 @@
     ctrl_track_en        = 1;
     apb_write(REG_CTRL, 32'h6);
 
-    // Training with the job scoreboard beside it
+    // Training with the job scoreboard beside it, and the tracking scoreboard following the
+    // channels the closing pass hands to gate tracking, then both loops in the run
     trim_wr_allowed = 1;
     allowed_ops     = 16'h01FF;
     load_default_words(0);
+    tk_begin_job(0);
     q_beat.delete();
     q_rec.delete();
     q_wr.delete();
@@ -1321,6 +1329,9 @@
     phy_gate_early       = '0;
     phy_gate_late        = '0;
     repeat (200) @(posedge clk);
+    $display("drift residual: %0d gate steps landed during the job", tk_job_gate_ops);
+    tk_check("after the drift residual run");
+    tk_end();
     ctrl_track_en = 0;
     allowed_ops   = '0;
     q_wr.delete();
