@@ -643,6 +643,9 @@
       tk_synced   = 0;
       tk_job_on   = 0;
     end else begin
+      // Safe-state entry ends the job and its hand-overs
+      if (fault === 1'b1) for (int ch = 0; ch < NUM_CH; ch++) tk_handed[ch] = 0;
+
       // Loads reach the trim bus only after dfi_init_start falls or at a fault
       if (tk_synced && (fault === 1'b1 || (dfi_init_complete !== 1'b1 && dfi_init_start !== 1'b1))) begin
         tk_synced = 0;
