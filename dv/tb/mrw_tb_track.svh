@@ -1702,7 +1702,7 @@
       for (int ch = 0; ch < NUM_CH; ch++) if (mrw_model_track_pending(ch, lane[ch], 1) != 0) left = 1;
       if (!left && cycle - tk_last_gate_at > 8) break;
     end
-    repeat (8) @(negedge clk);
+    repeat (8) @(posedge clk);
     if (dfi_phyupd_req !== '0) fail($sformatf("dfi_phyupd_req 0x%0h after every gate step landed", dfi_phyupd_req));
     for (int ch = 0; ch < NUM_CH; ch++)
       if (mrw_model_track_pending(ch, lane[ch], 1) != 0)
