@@ -77,6 +77,7 @@
   longint      tk_gate_rise_at [NUM_CH];
   longint      tk_open_from    [NUM_CH];       // first cycle of the channel's open window
   int          tk_live_count;
+  int          tk_osc_off_count;               // cycles since CTRL.TRACK_EN was last seen set
 
   // Forced oscillator counts, one per OSC_START of the channel
   int          tk_force        [NUM_CH][$];
@@ -544,7 +545,9 @@
         tk_gate_giveups++;
         $display("[%0d] ch %0d: window given up in cycle %0d with a gate step waiting", cycle, ch, at);
       end
-      alone = tk_on && tk_synced && tk_live_count > 4 && tk_phase[ch] == TK_IDLE &&
+      // A measurement's request may outlive TRACK_EN by a few cycles
+      alone = tk_on && tk_synced && tk_live_count > 4 && tk_osc_off_count > 16 &&
+          tk_phase[ch] == TK_IDLE &&
           mrw_model_track_write_pending(ch) == 0 && !tk_busy_hist[0] && !tk_busy_hist[3];
       for (int i = 0; i < 4; i++)
         if (tk_osc_en_hist[i] || tk_gate_on_hist[i][ch] != tk_gate_on_hist[2][ch]) alone = 0;
@@ -624,6 +627,7 @@
     tk_ack_hist[0]      = dfi_phyupd_ack;
     tk_busy_hist[0]     = busy;
     tk_osc_en_hist[0]   = ctrl[1];
+    tk_osc_off_count    = ctrl[1] ? 0 : tk_osc_off_count + 1;
     early = 0;
     late  = 0;
     for (int unit = 0; unit < NUM_LANES; unit++) begin
@@ -837,6 +841,7 @@
     tk_req_checked    = 0;
     tk_gate_wait_worst = 0;
     tk_live_count     = 0;
+    tk_osc_off_count  = 0;
     tk_gate_hold      = '0;
     for (int i = 0; i < 4; i++) begin
       tk_open_hist[i]     = '0;
