@@ -181,6 +181,32 @@ it was applied) and checks, in order per lane:
   window open, the read at least ``OSC_RUNTIME`` after the start, and no
   command of another channel between the two MRRs.
 
+The closing pass hands each channel to gate tracking after its re-centre.
+The job model marks the hand-over in its event stream after the channel's
+last re-centred GATE word, and the job scoreboard passes the cycle of that
+write to the tracking scoreboard. From the next cycle the channel's gate
+samples are counted (the few cycles before the scoreboard hears of it are
+replayed from a history of the samples), every GATE word change of the
+channel on the trim bus is a gate step, and it must land without a window
+while the job runs (up to the third cycle after the job's last training
+write), in priority order, within ``64 + 2 * NUM_CH * L`` cycles of being
+surely pending. Each such step also moves the job model's GATE and
+GATE_OFS words, so the end-of-job checks and the tracking that follows
+start from them, and the votes of a handed-over channel go on through the
+end of the handshake.
+
+Gate requests come from the model as well. Once every lane operation of a
+cycle is known (two cycles later), the model takes that cycle's gate loop
+state, handshake, window and ``dfi_phyupd_ack`` and gives the hold of the
+gate request, the request it raises, its time-outs and the give-ups. With
+oscillator tracking off for more than 16 cycles and no measurement or write
+step on the channel, ``dfi_phyupd_req`` must equal that request in every
+cycle, and a gate step must land within ``2 * NUM_CH * L`` cycles of the
+later of its becoming pending and its window opening. With both loops
+running the request is shared with the measurements, so only the
+measurement checks above are relaxed while a gate step waits or the gate
+request is held.
+
 A gate step is taken as surely pending two cycles after the model makes it
 pending, and a write step once a step of its read was applied or
 ``48 * NUM_CH`` cycles after the read. A window open for
@@ -240,6 +266,23 @@ track_read_cancel     The window of channel 0 closed for good after its OSC_STAR
                       responses are consumed without a step or ``RSP_ERR``, a
                       ctrlupd request finds nothing pending, and the next
                       measurements run as usual.
+gate_phyupd           Gate drift with the device's gate monitor, oscillator
+                      tracking off and no ctrlupd request, with ``GATE_WAIT``
+                      and ``TPHYUPD_RESP`` drawn and a random grant: the gate
+                      request cycle by cycle against the model, every gate step
+                      landing in the first cycles of the window its request
+                      opened, ``PHYUPD_TIMEOUTS`` and the interrupt equal to the
+                      model's time-outs, and the words at the end. Also at
+                      NUM_CH 4 and LANES_PER_CH 4.
+gate_phyupd_withhold  A gate step on one lane of every channel in the same
+                      cycles while every acknowledge is withheld: the first
+                      request rises ``GATE_WAIT + 1`` cycles after the step
+                      became pending, each stays high ``TPHYUPD_RESP`` cycles,
+                      the next rises ``GATE_WAIT + TPHYUPD_RESP + 2`` cycles
+                      after it, every time-out adds one to ``PHYUPD_TIMEOUTS``
+                      (those of the channels in one cycle included), the
+                      interrupt is set and no trim moves. Once granted, every
+                      step lands, the requests fall and the counter stays.
 ===================== ============================================================
 
 ``make test`` with the tracking list, the drift list and ``model_selftest``
@@ -315,10 +358,12 @@ drift_residual        A drift of 1 tap per 20,000 cycles of the write DQS-to-DQ
                       offered: in every cycle from the rise of
                       ``dfi_init_complete``, every write DQ and gate trim on the
                       bus within 3 taps of the C routine's true centre plus the
-                      device's drift in that cycle. It runs at the default
-                      build, NUM_CH 4, and TAPS_PER_UI 256 at 4266 and 533 MT/s.
-                      At 533 MT/s the C routine gets the channel in taps of that
-                      rate, and the scan step follows the rate.
+                      device's drift in that cycle. The tracking scoreboard
+                      follows the gate steps of the channels handed over during
+                      the job and every lane operation of the run. It runs at
+                      the default build, NUM_CH 4, and TAPS_PER_UI 256 at 4266
+                      and 533 MT/s. At 533 MT/s the C routine gets the channel
+                      in taps of that rate, and the scan step follows the rate.
 drift_follow          Tracking alone: the same drift started when training ends,
                       every write DQ and gate word within 3 taps of its trained
                       value plus the drift, sampled every 4,096 cycles for
@@ -353,51 +398,38 @@ other channels were 2 taps on 45 channels, 1 tap or less on the rest. The
 against the limit of 600,000, and ``train_time`` (``make test``) measured
 215,113 cycles for seed 1.
 
-``drift_residual`` misses its target of 3 taps in three of the four builds,
-and those lines stay in the list as known failures. The figures of
-``make test`` (list ``dv/tests/train.txt``, seeds 1, 2, 3 and 5, with the
-closing pass scanning the gate two UI either side) are below, in taps, as
-the worst over the run and, after the slash, the worst over its second
-half.
+``drift_residual`` meets its target of 3 taps in three of the four builds
+and misses it for write DQ at TAPS_PER_UI 256 and 4266 MT/s, whose line
+stays in the list as a known failure. The figures of ``make test`` (list
+``dv/tests/train.txt``, seeds 1, 2, 3 and 5, with the closing pass handing
+each re-centred channel to gate tracking and correcting every channel's
+write DQ from one overlapped oscillator run) are below, in taps, as the worst
+over the run, at ``dfi_init_complete`` and, after the second slash, over the
+second half of the run.
 
-========================== ============= ============= ======
-Build                      Write DQ      Gate          Result
-========================== ============= ============= ======
-default                    3.0 / 3.0     2.5 / 2.5     met
-NUM_CH 4                   5.0 / 3.0     3.5 / 2.5     missed
-TAPS_PER_UI 256, 4266 MT/s 8.0 / 5.0     5.5 / 2.5     missed
-TAPS_PER_UI 256, 533 MT/s  3.0 / 1.0     5.0 / 2.5     missed
-========================== ============= ============= ======
+========================== ================= ================= ====== ==========
+Build                      Write DQ          Gate              Result Job steps
+========================== ================= ================= ====== ==========
+default                    3.0 / 2.0 / 3.0   2.5 / 1.5 / 2.5   met    1
+NUM_CH 4                   3.0 / 2.0 / 3.0   2.5 / 1.5 / 2.5   met    8
+TAPS_PER_UI 256, 4266 MT/s 5.0 / 4.0 / 5.0   2.5 / 1.5 / 2.5   missed 9
+TAPS_PER_UI 256, 533 MT/s  1.0 / 0.0 / 1.0   2.5 / 1.5 / 2.5   met    9
+========================== ================= ================= ====== ==========
 
-Every missed figure falls in the cycle ``dfi_init_complete`` rises, and the
-words then equal the model's training result. The closing pass re-centres
-the gate and corrects the write DQ words one channel after another, so the
-words of the first channels lag by the drift during the rest of the pass
-(here up to 5.5 taps of gate and 4 taps of write DQ) until tracking takes
-the lag up. The write DQ miss at TAPS_PER_UI 256 and 4266 MT/s also stays
-in the second half, because oscillator tracking follows only changes of the
-delay: the write eye search leaves 3 taps without drift on the same channel
-(4 taps with it), and whole-tap drift steps between measurements add up to
-1 tap. The closing pass moved every channel's write DQ words by exactly the
-drift since its oscillator step. ``drift_follow`` stays within 1 tap (write
-DQ) and 2 taps (gate) in every build.
+The last column counts the gate steps that landed during the job on
+channels already handed to gate tracking, each checked against the model.
+The worst figures now fall in the run, not at ``dfi_init_complete``. The
+write DQ miss at TAPS_PER_UI 256 and 4266 MT/s is the write eye search's
+own: oscillator tracking follows only changes of the delay, so the 3 to 4
+taps that training leaves stay through the run. The trainings took 241,063,
+650,504, 776,045 and 329,524 DFI cycles.
 
-With the earlier closing pass, which scanned the gate one UI either side,
-the same lines gave write DQ and gate figures at ``dfi_init_complete`` of
-3.0 and 4.0 (default), 3.0 and 11.5 (NUM_CH 4), 6.0 and 11.0 (TAPS_PER_UI
-256) and 2.0 and 3.0 taps (533 MT/s, met). Where the window's half width
-plus the drift since the gate step reached a UI, the far edge lay beyond
-the scan and the gate kept about half the drift.
-
-We also ran, outside the list, the three 4266 MT/s lines with
-``+DRIFT_CYCLES=0`` on the earlier closing pass, so that the residual is
-the training's own miss: write DQ was within 2, 1 and 3 taps (the last at
-TAPS_PER_UI 256) and the gate within 0.5 taps. Eight more seeds of the four
-builds (11 to 18) on the current closing pass met the target at
-TAPS_PER_UI 64 (default build and NUM_CH 4, two seeds each) and missed it
-on all four TAPS_PER_UI 256 seeds: gate 4.0 to 5.5 taps and write DQ up to
-6.0 taps, with at most 2.5 taps of gate and 4.0 taps of write DQ in the
-second half of each run.
+With the earlier closing pass, which re-centred the gate and corrected the
+write DQ words one channel after another, the same lines missed the target
+in three builds, every worst figure at ``dfi_init_complete``: write DQ and
+gate 5.0 and 3.5 taps at NUM_CH 4, 8.0 and 5.5 at TAPS_PER_UI 256 and 4266
+MT/s, 3.0 and 5.0 at 533 MT/s, because the first channels lagged by the
+drift during the rest of the pass.
 
 The main cases also run without the oscillator step (``+STEPS=7f``) and
 with the 1D steps only (``+STEPS=2f``), so a failure can be placed in a step.
