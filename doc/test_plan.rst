@@ -285,8 +285,24 @@ gate_phyupd_withhold  A gate step on one lane of every channel in the same
                       step lands, the requests fall and the counter stays.
 ===================== ============================================================
 
-``make test`` with the tracking list, the drift list and ``model_selftest``
-(both simulators) passed all 36 lines. Outside the lists we also ran seeds 11
+After the closing pass gained the hand-over and gate steps their own
+request, ``make test`` with the tracking list (now with the gate request
+tests), the drift list, the ``drift_residual`` and ``drift_follow`` lines,
+``model_selftest``, ``train_osc``, ``train_full`` seed 1, ``train_restore``
+seeds 1 and 2 and ``train_switch`` seed 2, all in the simulator, passed 50 of
+53 runs. ``drift_residual`` at TAPS_PER_UI 256 and 4266 MT/s failed as
+below, and ``gate_phyupd_withhold`` failed at both seeds: the request was
+raised again every ``GATE_WAIT + TPHYUPD_RESP + 3`` cycles, one more than
+the rule, and the per-cycle comparison of ``gate_phyupd_withhold`` flagged
+every retry. The next revision of the tracker starts the new wait in the
+cycle after the give-up, and then both lines passed together with
+``gate_phyupd`` (three lines), ``track_read_cancel``, ``track_cut_window``,
+``drift_withhold`` and ``track_drift_run`` seed 2. Verilator was not run on
+these revisions.
+
+Before that, with the earlier closing pass, ``make test`` with the tracking
+list, the drift list and ``model_selftest`` (both simulators) passed all 36
+lines. Outside the lists we also ran seeds 11
 to 13 of every tracking test, ``track_drift_run`` at NUM_CH 1 and
 LANES_PER_CH 1, ``track_window_edge`` at TAPS_PER_UI 256 and
 ``track_gate_burst`` at NUM_CH 3, LANES_PER_CH 3 and TAPS_PER_UI 100 (27
