@@ -221,6 +221,10 @@ on the trim bus, so the scoreboard fails such a read rather than guess, and
 the tests keep the write DQ words about ten UI from zero. The scoreboard
 also fails a window closed for ``max(TPHYUPD_RESP, 1) + 2`` cycles during a
 conversion, which the specification lets end with or without steps.
+A job stopped by a step limit after a hand-over loads the defaults of the
+timed-out channel, which the scoreboard would take for a gate step of a
+handed-over channel, and no test stops a job there. A hand-over is followed
+only in scored jobs, because the job scoreboard reports it.
 ``drift_boot_flag`` runs unscored jobs, so there only the rules are checked
 (a write operation moves all eight words by one step of 1 to 4 taps, gate
 steps and votes against the model). The register model sees a ``CTRL``
