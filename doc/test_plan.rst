@@ -302,7 +302,9 @@ every retry. The next revision of the tracker starts the new wait in the
 cycle after the give-up, and then both lines passed together with
 ``gate_phyupd`` (three lines), ``track_read_cancel``, ``track_cut_window``,
 ``drift_withhold`` and ``track_drift_run`` seed 2. Verilator was not run on
-these revisions.
+these revisions. As a check of the new checks we ran a copy of the model
+whose gate request starts one cycle late: ``gate_phyupd`` and
+``gate_phyupd_withhold`` (seed 1 each) both failed on the first request.
 
 Before that, with the earlier closing pass, ``make test`` with the tracking
 list, the drift list and ``model_selftest`` (both simulators) passed all 36
@@ -616,6 +618,11 @@ rate_switch           Set points 0, 1 and 2 at 4266, 533 and 1600 MT/s trained i
                       its rate (within 2 taps), after training and after every
                       switch.
 ===================== ============================================================
+
+``rate_switch`` seeds 1 to 3 were run again with the closing pass that hands
+each channel to gate tracking: seeds 1 and 3 passed, and seed 2 passed every
+reference-model check and missed the centring target with 3 read DQ words of
+its 4266 MT/s set point at 3 taps, as before.
 
 ``make test`` on ``dv/tests/range.txt`` passed 20 lines with one expected
 failure. ``rate_switch`` at TAPS_PER_UI 256 (seed 2) passes every
