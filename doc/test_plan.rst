@@ -299,10 +299,9 @@ below, and ``gate_phyupd_withhold`` failed at both seeds: the request was
 raised again every ``GATE_WAIT + TPHYUPD_RESP + 3`` cycles, one more than
 the rule, and the per-cycle comparison of ``gate_phyupd_withhold`` flagged
 every retry. The next revision of the tracker starts the new wait in the
-cycle after the give-up, and then both lines passed together with
-``gate_phyupd`` (three lines), ``track_read_cancel``, ``track_cut_window``,
-``drift_withhold`` and ``track_drift_run`` seed 2. Verilator was not run on
-these revisions. As a check of the new checks we ran a copy of the model
+cycle after the give-up. On that revision the same set without the
+``drift_residual`` lines passed all 49 runs, and the ``drift_residual``
+lines gave the figures below. Verilator was not run on these revisions. As a check of the new checks we ran a copy of the model
 whose gate request starts one cycle late: ``gate_phyupd`` and
 ``gate_phyupd_withhold`` (seed 1 each) both failed on the first request.
 
