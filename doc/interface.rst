@@ -128,17 +128,19 @@ command with response beats that was taken, minus one for every beat with
 ``cmd_rsp_last``. When a training or restore job is stopped by a step
 limit, or the engines are stopped by safe-state entry, every response owed
 at that moment becomes stale, a response whose first beat has already
-arrived included. A command taken while the fault is latched, and the
-command that a step-limit stop leaves on offer, are owed a stale response
-at once, because no engine waits for it. Stale responses are consumed and
-discarded, so no engine sees them.
+arrived included. A command taken while the fault is latched is owed a
+stale response, because no engine waits for it. So is a command that a
+stop leaves on offer, whenever it is taken. The block keeps this until the
+command is taken, through a fault clear, a drain and the start of the next
+job, because the engine that issued the command has been reset. Stale
+responses are consumed and discarded, so no engine sees them.
 
-Below, ``L`` is the ``STEP_LIMIT`` of the active set point, with 0 acting
+Below, ``SL`` is the ``STEP_LIMIT`` of the active set point, with 0 acting
 as 1. The port must keep this latency bound: while a channel has a command
-that is not fully answered, its next response beat arrives at most ``L``
+that is not fully answered, its next response beat arrives at most ``SL``
 cycles after the later of the cycle in which its last command was taken and
 the cycle of its last beat. A channel that has had no beat and no command
-taken for ``L`` cycles therefore owes nothing. A beat that comes later
+taken for ``SL`` cycles therefore owes nothing. A beat that comes later
 breaks the bound.
 
 A response is judged by its first beat, and its later beats follow that
@@ -166,7 +168,7 @@ of a recovery command. An engine command waits in the same way, and its
 wait counts towards the ``STEP_LIMIT`` of its step.
 
 Give-up. Let ``t`` be the last cycle in which a response turned stale. If
-stale responses are left in cycle ``g = t + L``, they are given up:
+stale responses are left in cycle ``g = t + SL``, they are given up:
 every stale count is cleared, and ``TRAIN_STATUS.timeout`` is set with the
 lowest channel that still had one. The give-up sets no ``IRQ_STATUS`` bit
 and leaves the step bits and set point of ``TRAIN_STATUS`` as they are.
@@ -179,25 +181,36 @@ cycle ``g`` on. Its owed count and any response in progress are forgotten,
 and a command of the channel taken while it drains is not counted. Let
 ``e`` be the last cycle, from ``g`` on, in which a draining channel had a
 beat or had a command taken, or ``g`` itself if there was none. Every
-draining channel drains through cycle ``e + L`` and leaves the drain at its
-end, so draining channels leave together. From cycle ``e + L + 1`` its
+draining channel drains through cycle ``e + SL`` and leaves the drain at its
+end, so draining channels leave together. From cycle ``e + SL + 1`` its
 commands are offered again and its beats are judged by the counts, which
-are 0 until a command of the channel is taken. ``L`` is the value in cycle
+are 0 until a command of the channel is taken. ``SL`` is the value in cycle
 ``e``. A give-up or a fault clear during a drain adds its channels and
 counts as such a cycle. Leaving the drain sets no status bit.
 
-For example, with no further traffic, a late beat in cycle ``g + L - 1`` or
-``g + L`` is consumed with ``RSP_ERR`` and keeps the channel draining
-through ``g + 2L - 1`` or ``g + 2L``, and a late beat in cycle ``g + L + 1``
+A drain is bounded. Counted from the last cycle in which a channel entered
+the drain, only the first ``20 * NUM_CH`` cycles with a beat or a taken
+command of a draining channel count as ``e``. A later beat is still consumed
+with ``RSP_ERR`` but does not extend the drain. A port that keeps the
+latency bound has at most 19 such cycles per channel (eight two-beat
+responses, the command left on offer and its two beats), so the limit
+changes nothing for it. A drain therefore ends at most
+``(20 * NUM_CH + 1) * SL`` cycles after the last entry, even with
+``cmd_rsp_valid`` stuck high.
+
+For example, with no further traffic, a late beat in cycle ``g + SL - 1`` or
+``g + SL`` is consumed with ``RSP_ERR`` and keeps the channel draining
+through ``g + 2SL - 1`` or ``g + 2SL``, and a late beat in cycle ``g + SL + 1``
 finds the drain over and the channel owed nothing, so it is dropped with
 ``RSP_ERR``. Commands of the channel are offered again from cycle
-``e + L + 1``.
+``e + SL + 1``.
 
 The recovery commands that follow every stop wait for the drain like any
 command (see DFI handshake), so the handshake of a stop that leads to a
-give-up completes only after every channel has left the drain. The next job
-therefore finds no channel draining, unless a recovery command was left on
-offer by its own time-out.
+give-up completes only after every channel has left the drain. The bound
+above limits this wait, which does not count towards the ``STEP_LIMIT`` of a
+recovery command. The next job therefore finds no channel draining, unless a
+recovery command was left on offer by its own time-out.
 
 A beat that breaks the latency bound is never taken silently. During a
 drain it is consumed with ``RSP_ERR``. Once the channel has left the drain
@@ -624,9 +637,13 @@ a recovery sequencer outside the engines sends, for every channel in
 ascending order, MRWs of the CBT_EXIT and WL_EXIT entries and then the CA
 Vref and write Vref MRWs with the target's default codes. A command that
 was on offer when the engines stopped stays on offer until it is taken, and
-the recovery commands follow it. If a command is not taken within
-``STEP_LIMIT`` cycles, it stays on offer, the remaining recovery commands are
-skipped, ``TRAIN_STATUS.timeout`` is set and the handshake completes.
+the recovery commands follow it. Its response is stale whenever it is taken,
+also in a later job (see Owed responses). A recovery command waits while its
+channel has a stale response or drains, and that wait ends within the drain
+bound of Owed responses. If a command is not taken within ``STEP_LIMIT``
+cycles of being offered on the port, it stays on offer, the remaining
+recovery commands are skipped, ``TRAIN_STATUS.timeout`` is set and the
+handshake completes.
 
 Closing pass on restore. After the restore MRWs, a bulk-load handshake runs
 the closing pass of the training (a fine gate re-centre over a range that
@@ -1175,13 +1192,26 @@ filter*, section Limits) is gone by the time software clears. The steps are:
 
 1. Every channel drains from cycle ``w`` as after a give-up, with ``w`` as
    the first cycle ``e`` of Owed responses. No ``TRAIN_STATUS`` bit is set.
-2. With ``d = e + L`` the last draining cycle, both copies are reset in
-   cycle ``r``, the first cycle from ``d + 3`` on in which
-   ``cmd_req_valid`` and ``cmd_rsp_valid`` are low, no channel drains or has
-   a stale response, and no FIFO_WR waits for its second beat. Every count,
-   drain and open FIFO_WR is then empty.
+2. Both copies are reset in cycle ``r``, the first cycle in which
+   ``cmd_req_valid`` is low and copy A, the copy that drives the port, has
+   had no channel draining, no stale response and no FIFO_WR waiting for
+   its second beat in this cycle and the two before. Copy B takes the reset
+   two cycles later on its delayed inputs. Every count, drain and open
+   FIFO_WR is then empty in both copies. With ``d = e + SL`` the last
+   draining cycle and no later traffic, ``r = d + 3``.
 3. The fault is cleared in cycle ``r + 5``, so ``fault`` falls in cycle
    ``r + 6``.
+
+Only copy A decides ``r``, so an upset of copy B (an open FIFO_WR or a
+stale count that copy A does not have) cannot hold the reset back. Copy A's
+own state is not abandoned at ``w``, because a FIFO_WR it holds open is a
+real burst on the port and must be finished. The wait for ``r`` is bounded:
+the drain ends within the bound of Owed responses, a stale response of a
+command taken after it is given up within ``SL`` cycles, and a FIFO_WR
+waiting for its second beat waits for that beat to be taken. The one wait
+without a bound of the block's own is an offer that the port does not take,
+because an offer is never withdrawn. A beat in cycle ``r`` does not delay the
+reset, because copy A owes nothing then and such a beat is dropped either way.
 
 Until then the fault stays latched. ``fault``, ``STATUS.FAULT`` and
 ``FAULT_INFO`` keep their values, the engines stay stopped, APB accesses

@@ -89,20 +89,23 @@ State Leaves when               Action
 ===== ========================= ===============================================================
 IDLE  clear as above (cycle w)  ``ls_filt_drain_all`` to filter A in cycle w, to filter B in
                                 w + 2
-DRAIN both ``filt_ls_idle``     ``ls_filt_clear`` to filter A in cycle r, to filter B in r + 2
-      high, no offer on the
-      port and no beat (r)
+DRAIN ``filt_ls_idle`` of       ``ls_filt_clear`` to filter A in cycle r, to filter B in r + 2
+      filter A high in r and
+      the two cycles before,
+      no offer on the port (r)
 FLUSH five cycles after r       ``ls_safe_clear`` in cycle r + 5
 ===== ========================= ===============================================================
 
 Any other clear pulse passes straight through in its own cycle, and a pulse
-outside IDLE is dropped. Filter B is idle only after its own drain, two
-cycles after filter A's, so r is at least three cycles after filter A's
-last draining cycle. Requiring both copies to be idle lets either copy's
-drain hold the reset back, so an upset that shortens one drain is covered
-by the other. The reset waits for a cycle with no offer and no beat so that
-nothing in flight is counted by one copy before its reset and by the other
-after it.
+outside IDLE is dropped. The flush counter counts filter A's idle cycles in
+DRAIN, so r is at least three cycles after filter A's last draining cycle.
+Only filter A is looked at. Filter A drives the port, and an upset of
+filter B (an open FIFO_WR or a stale count that filter A does not have)
+would otherwise keep B busy with nothing on the port to end it, and the
+clear would wait for ever. The reset waits for a cycle with no offer, so
+that a command taken in r is never forgotten by both copies. A beat in r
+needs no wait, because filter A owes nothing under the fault once it is
+idle, and such a beat is dropped before the reset or after it alike.
 
 Filter B is reset two cycles after filter A on inputs two cycles late, so
 the copies hold the same state from then on. The comparison of cycle
@@ -123,6 +126,8 @@ Decisions not fixed by the specification
   two sides, and are in no signature. An upset there can delay the clear,
   reset the filters early or clear the fault while the filters still
   disagree, which latches it again through the comparator.
+* An upset that shortens filter A's drain is not covered by filter B. The
+  drain then ends early, as in a single filter.
 * A clear is resynchronised only when ``ls_safe_mismatch`` is high in its
   cycle. An engine upset is gone once the abort holds both engines in
   reset, so it keeps the immediate clear.

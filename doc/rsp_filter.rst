@@ -150,6 +150,14 @@ specification*, section Owed responses), a channel that has been quiet for
 the drain is never passed to a later command of a port that keeps the
 bound.
 
+A beat or a taken command reloads the counter only while a counter of
+such cycles (``drain_events_q``, wide enough for ``20 * NUM_CH``) is below
+``20 * NUM_CH``. It is cleared
+in every cycle in which a channel enters the drain and while nothing
+drains. A port that keeps the latency bound never reaches the limit, and a
+port that sends beats without end can then no longer hold the drain, and
+with it the commands of the handshake, open.
+
 The counter is shared because channels enter the drain together, at a
 give-up or at a resynchronisation. A later give-up during a drain adds its
 channels and reloads the counter, so a channel may drain longer than its
@@ -165,7 +173,14 @@ the time-out pulse. ``ls_filt_clear`` returns every flop of the filter to
 its reset value at the end of its cycle. Copy B receives both two cycles
 after copy A, through the wrapper's filter delay line. ``filt_ls_idle``
 tells the wrapper that no channel drains, no stale count is left and no
-FIFO_WR waits for the finishing beat (``filt_rec_fin_open`` low).
+FIFO_WR waits for the finishing beat (``filt_rec_fin_open`` low). The
+wrapper times the reset by copy A's flag alone. Copy B's flag goes only to
+the comparator.
+
+A command that a stop leaves on offer is remembered in ``after_stop_q``
+until it is taken, and its response is then counted as stale. Neither a
+fault clear nor a drain clears the flag. The reset of a resynchronisation
+does, but it is given only with no offer on the port.
 
 Ports
 -----
@@ -173,8 +188,8 @@ Ports
 The port table is in *Morwong-PHY units and internal interfaces*, section
 Around the engines. Each copy drives ``filt_ls_signature[63:0]``,
 the XOR of its state flops taken 64 bits at a time, so a single flipped bit
-always changes the signature. The drain flags and the quiet counter are
-part of it.
+always changes the signature. The drain flags, the quiet counter and
+``drain_events_q`` are part of it.
 
 Limits
 ------
@@ -193,10 +208,14 @@ Limits
 * Registers that carry no information at the time are kept at their reset
   value, so an upset of them heals and the copies agree again before a
   fault clear: the beat register during an abort, the stale timer while
-  nothing is stale, the quiet counter while nothing drains, the drain
+  nothing is stale, the quiet counter and ``drain_events_q`` while nothing drains, the drain
   channel outside its pulse, the judgement of a channel with no response
   in progress and the FIFO_WR channel while no burst is open.
   ``abort_q``, ``offer_on_port_q``, ``rsp_valid_q``, ``rsp_err_q`` and
   ``drain_timeout_q`` are rewritten every cycle. An upset of any other flop
   keeps the copies apart until the resynchronisation of a fault clear.
 * The resynchronisation trusts the port's latency bound, like the drain.
+* A drain that meets more than ``20 * NUM_CH`` beats and taken commands
+  ends ``STEP_LIMIT`` cycles after the last counted one, even if beats keep
+  coming. Such a port breaks the latency bound, and the beats after the
+  drain are dropped with ``filt_regs_rsp_err``.
