@@ -176,6 +176,8 @@ module mrw_lockstep
   localparam int unsigned FLUSH_W = 3;
   // B's clear two cycles late, then the comparator's two register stages
   localparam logic [FLUSH_W-1:0] FLUSH_CYCLES = 3'd5;
+  // filter A idle cycles before the reset, the earlier two counted here
+  localparam logic [FLUSH_W-1:0] IDLE_CYCLES = 3'd2;
 
   typedef enum logic [1:0] {
     RESYNC_IDLE  = 2'd0,
@@ -225,6 +227,8 @@ module mrw_lockstep
   // A clear that meets a lockstep difference under the fault would only
   // latch it again. It is kept back while every channel drains, both
   // filters are reset two cycles apart, and the comparator has flushed.
+  // The reset waits on filter A and the port only. Filter A drives the port,
+  // and an upset in filter B must not hold the clear for ever.
   filter_out_t               filter_out_a;
   filter_out_t               filter_out_b;
   logic                      mismatch_q;
@@ -235,13 +239,12 @@ module mrw_lockstep
   logic                      resync_drain_all;
   logic                      resync_clear;
   logic                      resync_release;
-  logic                      port_quiet;
 
-  assign port_quiet = !filter_out_a.cmd_valid && !cmd_rsp_valid;
   assign resync_drain_all = (resync_state_q == RESYNC_IDLE) && regs_ls_clear && safe_eng_abort &&
       mismatch_q;
-  assign resync_clear     = (resync_state_q == RESYNC_DRAIN) && filter_out_a.idle &&
-      filter_out_b.idle && port_quiet;
+  // filter A idle in this and the two cycles before, and nothing on offer
+  assign resync_clear = (resync_state_q == RESYNC_DRAIN) && filter_out_a.idle &&
+      (flush_count_q == IDLE_CYCLES) && !filter_out_a.cmd_valid;
   assign resync_release = (resync_state_q == RESYNC_FLUSH) && (flush_count_q == FLUSH_CYCLES);
 
   always_comb begin
@@ -257,6 +260,8 @@ module mrw_lockstep
         if (resync_clear) begin
           resync_state_d = RESYNC_FLUSH;
           flush_count_d  = FLUSH_W'(1);
+        end else if (filter_out_a.idle) begin
+          flush_count_d = (flush_count_q == IDLE_CYCLES) ? IDLE_CYCLES : flush_count_q + FLUSH_W'(1);
         end
       end
       RESYNC_FLUSH: begin

@@ -57,6 +57,11 @@ module mrw_rsp_filter
 );
 
   localparam int unsigned OWED_W = 4;  // P is at most 7, so at most 8 owed per channel
+  // Beats and takes that may extend a drain, above the 19 a channel can have
+  // when it keeps the latency bound (8 two-beat responses, one command taken
+  // from the port and its two beats).
+  localparam int unsigned DRAIN_EVENTS = 20 * NUM_CH;
+  localparam int unsigned EVENTS_W = $clog2(DRAIN_EVENTS + 1);
 
   typedef logic [OWED_W-1:0] owed_t;
 
@@ -330,15 +335,20 @@ module mrw_rsp_filter
   // A given-up channel drains until it has been quiet for STEP_LIMIT
   // cycles, the latency bound of the port, so a late response is never
   // taken for a later command. One quiet counter serves every draining
-  // channel, and any beat or taken command of one of them reloads it.
-  logic [ NUM_CH-1:0] drain_q;
-  logic [ NUM_CH-1:0] drain_d;
-  logic [ NUM_CH-1:0] drain_enter;
-  logic [ NUM_CH-1:0] drain_busy;
-  logic [LIMIT_W-1:0] quiet_left_q;
-  logic [LIMIT_W-1:0] quiet_left_d;
-  logic               drain_event;
-  logic               drain_leave;
+  // channel, and a beat or taken command of one of them reloads it.
+  // Only the first DRAIN_EVENTS of those after the last entry reload it, so
+  // a port that never stops sending beats cannot hold the drain open.
+  logic [  NUM_CH-1:0] drain_q;
+  logic [  NUM_CH-1:0] drain_d;
+  logic [  NUM_CH-1:0] drain_enter;
+  logic [  NUM_CH-1:0] drain_busy;
+  logic [ LIMIT_W-1:0] quiet_left_q;
+  logic [ LIMIT_W-1:0] quiet_left_d;
+  logic [EVENTS_W-1:0] drain_events_q;
+  logic [EVENTS_W-1:0] drain_events_d;
+  logic                drain_extend;
+  logic                drain_event;
+  logic                drain_leave;
 
   assign drain_enter = ls_filt_drain_all ? '1 : (drain_expire ? stale_nz : '0);
   assign drain_now   = drain_q | drain_enter;
@@ -350,9 +360,20 @@ module mrw_rsp_filter
     end
   end
 
-  assign drain_event = |drain_enter || |drain_busy;
+  assign drain_extend = |drain_busy && (drain_events_q != EVENTS_W'(DRAIN_EVENTS));
+  assign drain_event  = |drain_enter || drain_extend;
   // A drain found with the counter at 0 (only an upset does that) ends at once.
   assign drain_leave = |drain_q && !drain_event && (quiet_left_q <= LIMIT_W'(1));
+
+  // extensions since the last entry, held at 0 while nothing drains
+  always_comb begin
+    drain_events_d = drain_events_q;
+    if (|drain_enter || drain_leave || drain_q == '0) begin
+      drain_events_d = '0;
+    end else if (drain_extend) begin
+      drain_events_d = drain_events_q + EVENTS_W'(1);
+    end
+  end
 
   always_comb begin
     quiet_left_d = quiet_left_q;
@@ -368,14 +389,17 @@ module mrw_rsp_filter
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_q      <= '0;
-      quiet_left_q <= '0;
+      drain_q        <= '0;
+      quiet_left_q   <= '0;
+      drain_events_q <= '0;
     end else if (ls_filt_clear) begin
-      drain_q      <= '0;
-      quiet_left_q <= '0;
+      drain_q        <= '0;
+      quiet_left_q   <= '0;
+      drain_events_q <= '0;
     end else begin
-      drain_q      <= drain_d;
-      quiet_left_q <= quiet_left_d;
+      drain_q        <= drain_d;
+      quiet_left_q   <= quiet_left_d;
+      drain_events_q <= drain_events_d;
     end
   end
 
@@ -562,7 +586,7 @@ module mrw_rsp_filter
   // ---------------------------------------------------------------------
   // XOR fold of every flop, so a single upset always changes the signature.
   localparam int unsigned KIND_W = $bits(rsp_kind_e);
-  localparam int unsigned STATE_W = 3 + NUM_CH * (2 * OWED_W + 2 + KIND_W) + 2 * LIMIT_W +
+  localparam int unsigned STATE_W = 3 + NUM_CH * (2 * OWED_W + 2 + KIND_W) + 2 * LIMIT_W + EVENTS_W +
       (4 + 2 * CH_W + BEAT_W) + 2 * (3 + CH_W);
   localparam int unsigned SIG_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
@@ -581,6 +605,7 @@ module mrw_rsp_filter
     drain_left_q,
     drain_q,
     quiet_left_q,
+    drain_events_q,
     rsp_valid_q,
     rsp_ch_q,
     rsp_last_q,

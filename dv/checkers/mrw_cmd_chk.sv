@@ -108,8 +108,8 @@ module mrw_cmd_chk
   // STALE RESPONSES
   // Model of the owed and stale counts from the port alone, by the rules of
   // the specification: a stop turns every owed response stale, a command
-  // taken during an abort or left on offer by a step-limit stop is stale at
-  // once, a response is judged by its first beat, and the stale counts are
+  // taken during an abort or left on offer by a stop is stale when it is
+  // taken, a response is judged by its first beat, and the stale counts are
   // forgotten STEP_LIMIT cycles after a response last turned stale. Their
   // channels then drain: every beat is consumed and reported, no command is
   // counted or newly offered, until STEP_LIMIT cycles pass with no beat or
@@ -126,6 +126,7 @@ module mrw_cmd_chk
   bit                offer_seen_q;
   int                drain_left_q;
   int                quiet_left_q;
+  int                drain_events_q;  // beats and takes that extended the drain
   logic [NUM_CH-1:0] stale_now;
   logic [NUM_CH-1:0] drain_q;
   logic [NUM_CH-1:0] drain_now;
@@ -168,6 +169,7 @@ module mrw_cmd_chk
       offer_seen_q    <= 0;
       drain_left_q    <= 0;
       quiet_left_q    <= 0;
+      drain_events_q  <= 0;
       drain_q         <= '0;
     end else if (filter_clear) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -184,6 +186,7 @@ module mrw_cmd_chk
       offer_seen_q    <= 0;
       drain_left_q    <= 0;
       quiet_left_q    <= 0;
+      drain_events_q  <= 0;
       drain_q         <= '0;
     end else begin
       int owed[NUM_CH];
@@ -248,12 +251,21 @@ module mrw_cmd_chk
           end
         end
       end
+      // only the first 20 * NUM_CH beats and takes after an entry extend the drain
+      if (drain_enter != '0) begin
+        drain_events_q <= 0;
+      end else if (drain_busy && drain_events_q < 20 * NUM_CH) begin
+        drain_events_q <= drain_events_q + 1;
+      end else begin
+        drain_busy = 0;
+      end
       if (drain_enter != '0 || drain_busy) begin
         quiet_left_q <= (step_limit == 0) ? 1 : int'(step_limit);
         drain_q      <= drain_now;
       end else if (drain_q != '0 && quiet_left_q <= 1) begin
-        quiet_left_q <= 0;
-        drain_q      <= '0;
+        quiet_left_q   <= 0;
+        drain_events_q <= 0;
+        drain_q        <= '0;
       end else if (drain_q != '0) begin
         quiet_left_q <= quiet_left_q - 1;
       end

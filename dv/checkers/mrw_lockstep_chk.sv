@@ -120,8 +120,8 @@ module mrw_lockstep_chk
 
   a_resync_reset_quiet :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      resync_clear |-> safe_fault && !cmd_req_valid && !cmd_rsp_valid)
-  else $error("filters reset with the fault clear or with traffic on the port");
+      resync_clear |-> safe_fault && !cmd_req_valid)
+  else $error("filters reset with the fault clear or with a command on offer");
 
   a_resync_release_clean :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
