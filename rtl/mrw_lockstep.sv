@@ -260,8 +260,10 @@ module mrw_lockstep
         if (resync_clear) begin
           resync_state_d = RESYNC_FLUSH;
           flush_count_d  = FLUSH_W'(1);
+        end else if (filter_out_a.idle && flush_count_q != IDLE_CYCLES) begin
+          flush_count_d = flush_count_q + FLUSH_W'(1);
         end else if (filter_out_a.idle) begin
-          flush_count_d = (flush_count_q == IDLE_CYCLES) ? IDLE_CYCLES : flush_count_q + FLUSH_W'(1);
+          flush_count_d = IDLE_CYCLES;
         end
       end
       RESYNC_FLUSH: begin

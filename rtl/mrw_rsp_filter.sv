@@ -363,7 +363,7 @@ module mrw_rsp_filter
   assign drain_extend = |drain_busy && (drain_events_q != EVENTS_W'(DRAIN_EVENTS));
   assign drain_event  = |drain_enter || drain_extend;
   // A drain found with the counter at 0 (only an upset does that) ends at once.
-  assign drain_leave = |drain_q && !drain_event && (quiet_left_q <= LIMIT_W'(1));
+  assign drain_leave  = |drain_q && !drain_event && (quiet_left_q <= LIMIT_W'(1));
 
   // extensions since the last entry, held at 0 while nothing drains
   always_comb begin
@@ -586,8 +586,8 @@ module mrw_rsp_filter
   // ---------------------------------------------------------------------
   // XOR fold of every flop, so a single upset always changes the signature.
   localparam int unsigned KIND_W = $bits(rsp_kind_e);
-  localparam int unsigned STATE_W = 3 + NUM_CH * (2 * OWED_W + 2 + KIND_W) + 2 * LIMIT_W + EVENTS_W +
-      (4 + 2 * CH_W + BEAT_W) + 2 * (3 + CH_W);
+  localparam int unsigned STATE_W = 3 + NUM_CH * (2 * OWED_W + 2 + KIND_W) + 2 * LIMIT_W +
+      EVENTS_W + (4 + 2 * CH_W + BEAT_W) + 2 * (3 + CH_W);
   localparam int unsigned SIG_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
   logic [        STATE_W-1:0] state_bits;
