@@ -1191,7 +1191,8 @@ upset of a register that the abort rewrites every cycle (listed in *Response
 filter*, section Limits) is gone by the time software clears. The steps are:
 
 1. Every channel drains from cycle ``w`` as after a give-up, with ``w`` as
-   the first cycle ``e`` of Owed responses. No ``TRAIN_STATUS`` bit is set.
+   the first cycle ``e`` of Owed responses, so both copies forget their
+   owed and stale counts. No ``TRAIN_STATUS`` bit is set.
 2. Both copies are reset in cycle ``r``, the first cycle in which
    ``cmd_req_valid`` is low and copy A, the copy that drives the port, has
    had no channel draining, no stale response and no FIFO_WR waiting for
@@ -1205,13 +1206,14 @@ filter*, section Limits) is gone by the time software clears. The steps are:
 Only copy A decides ``r``, so an upset of copy B (an open FIFO_WR or a
 stale count that copy A does not have) cannot hold the reset back. Copy A's
 own state is not abandoned at ``w``, because a FIFO_WR it holds open is a
-real burst on the port and must be finished. The wait for ``r`` is bounded:
-the drain ends within the bound of Owed responses, a stale response of a
-command taken after it is given up within ``SL`` cycles, and a FIFO_WR
-waiting for its second beat waits for that beat to be taken. The one wait
-without a bound of the block's own is an offer that the port does not take,
-because an offer is never withdrawn. A beat in cycle ``r`` does not delay the
-reset, because copy A owes nothing then and such a beat is dropped either way.
+real burst on the port and must be finished. The drain ends within the
+bound of Owed responses, and a stale response of a command taken after it
+is given up within ``SL`` cycles. A FIFO_WR waiting for its second beat, and
+any other offer on the port, ends only when the port takes the offer,
+because an offer is never withdrawn. For a port that takes every offer in
+the end, ``r`` therefore always comes. A beat in cycle ``r`` does not delay
+the reset, because copy A owes nothing then and such a beat is dropped
+either way.
 
 Until then the fault stays latched. ``fault``, ``STATUS.FAULT`` and
 ``FAULT_INFO`` keep their values, the engines stay stopped, APB accesses
