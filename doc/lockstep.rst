@@ -102,8 +102,8 @@ DRAIN, so r is at least three cycles after filter A's last draining cycle.
 Only filter A is looked at. Filter A drives the port, and an upset of
 filter B (an open FIFO_WR or a stale count that filter A does not have)
 would otherwise keep B busy with nothing on the port to end it, and the
-clear would wait for ever. The reset waits for a cycle with no offer, so
-that a command taken in r is never forgotten by both copies. A beat in r
+clear would wait for ever. The reset waits for a cycle with no offer,
+because both copies would forget a command taken in r. A beat in r
 needs no wait, because filter A owes nothing under the fault once it is
 idle, and such a beat is dropped before the reset or after it alike.
 

@@ -150,11 +150,10 @@ specification*, section Owed responses), a channel that has been quiet for
 the drain is never passed to a later command of a port that keeps the
 bound.
 
-A beat or a taken command reloads the counter only while a counter of
-such cycles (``drain_events_q``, wide enough for ``20 * NUM_CH``) is below
-``20 * NUM_CH``. It is cleared
-in every cycle in which a channel enters the drain and while nothing
-drains. A port that keeps the latency bound never reaches the limit, and a
+A beat or a taken command reloads the quiet counter only while a second
+counter of such cycles (``drain_events_q``, wide enough for
+``20 * NUM_CH``) is below ``20 * NUM_CH``. It is cleared in every cycle in
+which a channel enters the drain and while nothing drains. A port that keeps the latency bound never reaches the limit, and a
 port that sends beats without end can then no longer hold the drain, and
 with it the commands of the handshake, open.
 
@@ -208,9 +207,10 @@ Limits
 * Registers that carry no information at the time are kept at their reset
   value, so an upset of them heals and the copies agree again before a
   fault clear: the beat register during an abort, the stale timer while
-  nothing is stale, the quiet counter and ``drain_events_q`` while nothing drains, the drain
-  channel outside its pulse, the judgement of a channel with no response
-  in progress and the FIFO_WR channel while no burst is open.
+  nothing is stale, the quiet counter and ``drain_events_q`` while
+  nothing drains, the drain channel outside its pulse, the judgement of a
+  channel with no response in progress and the FIFO_WR channel while no
+  burst is open.
   ``abort_q``, ``offer_on_port_q``, ``rsp_valid_q``, ``rsp_err_q`` and
   ``drain_timeout_q`` are rewritten every cycle. An upset of any other flop
   keeps the copies apart until the resynchronisation of a fault clear.
