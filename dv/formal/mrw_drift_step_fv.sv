@@ -89,12 +89,13 @@ module mrw_drift_step_fv
   end
 
   // REQUESTS
-  // A channel is measured only after a cycle with TRACK_EN set and no handshake
+  // A request follows a cycle with TRACK_EN or GATE_TRACK_EN set and no handshake
   // or abort, and the sequencer is asked only for a channel being measured.
   logic run_q = 1'b0;
 
   always_ff @(posedge clk) begin
-    run_q <= regs_eng_cfg.track_en && !dfi_eng_hs_busy && !safe_eng_abort && rst_n;
+    run_q <= (regs_eng_cfg.track_en || regs_eng_cfg.gate_track_en) && !dfi_eng_hs_busy &&
+        !safe_eng_abort && rst_n;
   end
 
   always_comb begin
