@@ -13,7 +13,7 @@ vector taken in 16-bit slices, zero-padded at the top), and the engine drives
 Signature bits      Unit                                    Holds
 =================== ======================================= =====================================
 63:48               ``mrw_train_seq``                       program counter, job and step state,
-                                                            issue unit, unit defaults
+                    (``mrw_seq_ctrl`` and the units)        issue unit, unit defaults
 47:32               ``mrw_eye_search`` XOR                  search state, votes, edges, grid
                     ``mrw_vref_search``                     points and scores
 31:16               ``mrw_pattern``                         pattern, generators, beat checks
@@ -28,11 +28,15 @@ other units.
 Sequencer
 ---------
 
-The sequencer is split in four modules:
+The sequencer is split in five modules:
 
-* ``mrw_train_seq`` fetches and decodes instructions, runs the step timer,
-  the trim reads, the MR table requests, the write-back walks and the
-  control of the eye and Vref searches;
+* ``mrw_train_seq`` connects the four units below and forms the settings of
+  each eye search, the Vref grid, the pattern mode and the outputs gated by
+  ``safe_eng_abort``;
+* ``mrw_seq_ctrl`` holds the control register and the calibration pattern
+  bytes, fetches and decodes instructions, and runs the step timer, the trim
+  reads, the MR table requests, the write-back walks and the control of the
+  eye and Vref searches;
 * ``mrw_seq_issue`` owns the command register, the FIFO write-data register
   and the trim-write register, and runs every probe (trim writes, settle,
   passes, results);

@@ -21,6 +21,7 @@ rtl/mrw_vref_search.sv
 rtl/mrw_seq_issue.sv
 rtl/mrw_seq_units.sv
 rtl/mrw_seq_osc_fix.sv
+rtl/mrw_seq_ctrl.sv
 rtl/mrw_train_seq.sv
 rtl/mrw_osc_div.sv
 rtl/mrw_drift_track.sv

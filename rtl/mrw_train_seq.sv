@@ -1,4 +1,4 @@
-// Training micro-sequencer with its program ROM, step timer, write-backs and Vref grid control.
+// Training micro-sequencer: control unit, probe issue, unit store, oscillator fix and search settings.
 module mrw_train_seq
   import mrw_pkg::*;
   import mrw_ucode_pkg::*;
@@ -112,163 +112,156 @@ module mrw_train_seq
 );
 
   localparam int unsigned UNIT_IDX_W = (NUM_UNITS > 1) ? $clog2(NUM_UNITS) : 1;
-  localparam int unsigned UNIT_CNT_W = $clog2(NUM_UNITS + 1);
-  localparam int unsigned STEP_CNT_W = 25;  // one above STEP_LIMIT, so the timer never wraps
-  localparam logic [NUM_UNITS-1:0] LANE_UNITS = NUM_UNITS'({LANES_PER_CH{1'b1}});
 
-  typedef enum logic [3:0] {
-    SEQ_IDLE   = 4'd0,
-    SEQ_DECODE = 4'd1,
-    SEQ_TRD    = 4'd2,
-    SEQ_MRT    = 4'd3,
-    SEQ_CMD    = 4'd4,
-    SEQ_RSP    = 4'd5,
-    SEQ_WAIT   = 4'd6,
-    SEQ_PROBE  = 4'd7,
-    SEQ_WALK   = 4'd8,
-    SEQ_FIX    = 4'd9
-  } seq_state_e;
-
-  // Search settings handed to the eye search with its start
-  typedef enum logic [1:0] {
-    EYE_SCAN = 2'd0,  // R0 = 0, S = COARSE_STEP, N = SCAN_POINTS, rescans
-    EYE_GATE = 2'd1,  // R0 = GATE_START, S = T, N = GATE_POINTS
-    EYE_GRID = 2'd2,  // a 2D grid point, S' and N' when halved, no rescans
-    EYE_RECENTER = 2'd3  // fine scans around the unit defaults, S = 2T
-  } eye_setting_e;
-
-  // Every control register, cleared by reset and by the abort
-  typedef struct packed {
-    seq_state_e            state;
-    uc_addr_t              pc;
-    logic                  start_pending;  // start seen while busy
-    job_e                  start_job;
-    logic                  drift;          // the job is an oscillator job of the tracker
-    logic                  drift_read;     // oscillator read, else oscillator start
-    logic [CH_W-1:0]       ch;
-    step_e                 step;
-    logic                  step_active;
-    logic [STEP_CNT_W-1:0] step_count;
-    logic [NUM_STEPS-1:0]  step_err;
-    logic [UNIT_CNT_W-1:0] rd_next;        // next unit to read
-    logic [UNIT_IDX_W-1:0] rd_unit;        // unit of the read on the bus
-    logic                  rd_cap;         // read data this cycle
-    logic [UNIT_IDX_W-1:0] rd_cap_unit;
-    logic                  mrt_cap;
-    logic [15:0]           wait_count;
-    logic [NUM_UNITS-1:0]  walk_left;
-    logic                  eye_done;       // done pulse seen since the start
-    logic                  vref_done;
-    eye_setting_e          eye_setting;
-    logic                  eye_halve;
-    logic [NUM_UNITS-1:0]  eye_unit_en;
-    trim_rd_t              trim_rd;
-    logic                  mrt_rd_valid;
-    logic [MRT_IDX_W-1:0]  mrt_rd_idx;
-    logic                  pat_load;
-    logic                  pat_clear;
-    logic                  eye_start;
-    logic                  eye_clear;
-    logic                  vref_start;
-    logic                  vref_clear;
-    logic                  vref_ack;
-    logic                  job_done;
-    job_status_e           job_status;
-    logic [CH_W-1:0]       timeout_ch;
-    logic                  osc_done;
-  } seq_ctrl_t;
-
-  seq_ctrl_t                     ctrl_q;
-  seq_ctrl_t                     ctrl_d;
-
-  logic       [             7:0] pat_lo_q;
-  logic       [             7:0] pat_hi_q;
-  logic       [             7:0] pat_inv_q;
-  logic                          pat_lo_en;
-  logic                          pat_hi_en;
-  logic                          pat_inv_en;
-
-  uc_inst_t                      inst;
-  logic                          step_over;
-  logic                          job_request;
-  job_e                          job_selected;
-  logic                          drift_match;  // the tracker still asks for this job
-  logic                          drift_hold;  // a drift command waits for its window
-  logic                          drift_quit;  // the oscillator job is given up
-  logic                          win_grant;  // window open on the channel
-  logic       [             7:0] mrw_opcode;
-  logic       [  UNIT_CNT_W-1:0] inst_unit_count;
-  logic       [   NUM_UNITS-1:0] inst_unit_mask;
-  logic       [   NUM_UNITS-1:0] walk_left_next;
-  trim_data_t                    walk_data;
-  logic                          walk_miss;
+  // state of the control unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  // fields of the instruction that the units take
+  uc_inst_t                       inst;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           step_over;
+  logic        [        CH_W-1:0] ctrl_ch;
+  step_e                          ctrl_step;
+  trim_rd_t                       ctrl_trim_rd;
+  logic                           ctrl_mrt_rd_valid;
+  logic        [   MRT_IDX_W-1:0] ctrl_mrt_rd_idx;
+  logic                           ctrl_job_done;
+  job_status_e                    ctrl_job_status;
+  logic        [        CH_W-1:0] ctrl_timeout_ch;
+  logic        [   NUM_STEPS-1:0] ctrl_step_err;
+  logic                           ctrl_eye_clear;
+  logic                           ctrl_eye_start;
+  logic        [   NUM_UNITS-1:0] ctrl_eye_unit_en;
+  logic                           ctrl_eye_rescan;
+  logic                           ctrl_eye_recenter;
+  logic                           ctrl_eye_gate;
+  logic                           ctrl_eye_grid_halve;
+  logic                           ctrl_vref_clear;
+  logic                           ctrl_vref_start;
+  logic                           ctrl_vref_ack;
+  logic                           ctrl_pat_clear;
+  logic                           ctrl_pat_load;
+  logic        [             7:0] ctrl_pat_lo;
+  logic        [             7:0] ctrl_pat_hi;
+  logic        [             7:0] ctrl_pat_inv;
+  logic                           ctrl_osc_done;
+  logic        [            15:0] ctrl_signature;
 
   // requests to the issue unit and the unit store
-  trim_wr_t                      issue_twr;
-  logic                          issue_cmd_valid;
-  cmd_req_t                      issue_cmd;
-  logic                          issue_probe_start;
-  logic                          issue_cmd_taken;
-  logic                          issue_cmd_busy;
-  logic                          issue_probe_done;
-  logic       [            15:0] issue_signature;
-  logic                          scratch_load;
-  trim_data_t                    scratch_data;
-  logic                          count_lo;
-  logic                          count_hi;
+  trim_wr_t                       issue_twr;
+  logic                           issue_cmd_valid;
+  cmd_req_t                       issue_cmd;
+  logic                           issue_probe_start;
+  logic                           issue_cmd_taken;
+  logic                           issue_cmd_busy;
+  logic                           issue_probe_done;
+  logic        [            15:0] issue_signature;
+  logic                           cap_valid;
+  logic        [  UNIT_IDX_W-1:0] cap_idx;
+  uc_dst_e                        cap_dst;
+  logic                           scratch_load;
+  trim_data_t                     scratch_data;
+  logic                           count_lo;
+  logic                           count_hi;
+  logic        [   NUM_UNITS-1:0] walk_left;
+  logic        [   NUM_UNITS-1:0] walk_left_next;
+  trim_data_t                     walk_data;
+  logic                           walk_miss;
+  logic        [      SLOT_W-1:0] walk_slot;
+  uc_walk_e                       walk_kind;
 
-  trim_data_t [   NUM_UNITS-1:0] unit_dflt;
-  trim_data_t [LANES_PER_CH-1:0] vref_dflt;
-  trim_data_t                    scratch;
-  logic       [            14:0] osc_count;
-  logic       [            15:0] units_signature;
-  logic                          fix_start;
-  logic                          fix_done;
-  logic                          fix_apply;
-  delay_t                        fix_word;
-  logic       [            15:0] fix_signature;
-  logic       [      SLOT_W-1:0] walk_slot;
-  uc_walk_e                      walk_kind;
-  delay_t                        fix_from;
+  trim_data_t  [   NUM_UNITS-1:0] unit_dflt;
+  trim_data_t  [LANES_PER_CH-1:0] vref_dflt;
+  trim_data_t                     scratch;
+  logic        [            14:0] osc_count;
+  logic        [            15:0] units_signature;
+  logic                           fix_start;
+  logic                           fix_done;
+  logic                           fix_apply;
+  delay_t                         fix_word;
+  logic        [            15:0] fix_signature;
+  delay_t                         fix_from;
 
-  assign inst = UCODE_ROM[ctrl_q.pc];
-  assign step_over = ctrl_q.step_active &&
-                     (ctrl_q.step_count > STEP_CNT_W'(regs_eng_cfg.step_limit));
-  assign job_request = dfi_eng_job_start || ctrl_q.start_pending;
-  assign job_selected = dfi_eng_job_start ? dfi_eng_job : ctrl_q.start_job;
-  assign mrw_opcode = inst.vref ? {regs_eng_mrt_rd_data.opcode[7], scratch[6:0]}
-                                : regs_eng_mrt_rd_data.opcode;
-  assign drift_match = drift_seq_osc_req && (drift_seq_osc_ch == ctrl_q.ch) &&
-                       (drift_seq_osc_read == ctrl_q.drift_read);
-  assign drift_quit = ctrl_q.drift && (!drift_match || job_request);
-  assign drift_hold = ctrl_q.drift && !win_grant;
-
-  always_comb begin
-    win_grant = 1'b0;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (ctrl_q.ch == CH_W'(ch)) begin
-        win_grant = dfi_eng_win_grant[ch];
-      end
-    end
-  end
-
-  // UNITS OF THE INSTRUCTION
-  always_comb begin
-    unique case (inst.unit_set)
-      UNITS_LANES: begin
-        inst_unit_count = UNIT_CNT_W'(LANES_PER_CH);
-        inst_unit_mask  = LANE_UNITS;
-      end
-      UNITS_BITS: begin
-        inst_unit_count = UNIT_CNT_W'(NUM_UNITS);
-        inst_unit_mask  = '1;
-      end
-      default: begin
-        inst_unit_count = UNIT_CNT_W'(1);
-        inst_unit_mask  = NUM_UNITS'(1);
-      end
-    endcase
-  end
+  // MICROPROGRAM CONTROL
+  mrw_seq_ctrl #(
+      .NUM_CH      (NUM_CH),
+      .LANES_PER_CH(LANES_PER_CH),
+      .NUM_UNITS   (NUM_UNITS)
+  ) u_ctrl (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .safe_eng_abort         (safe_eng_abort),
+      .dfi_eng_job_start      (dfi_eng_job_start),
+      .dfi_eng_job            (dfi_eng_job),
+      .dfi_eng_win_grant      (dfi_eng_win_grant),
+      .regs_eng_cfg           (regs_eng_cfg),
+      .regs_eng_mrt_rd_data   (regs_eng_mrt_rd_data),
+      .cmd_rsp_valid          (cmd_rsp_valid),
+      .cmd_rsp_ch             (cmd_rsp_ch),
+      .cmd_rsp_last           (cmd_rsp_last),
+      .eye_seq_probe_valid    (eye_seq_probe_valid),
+      .eye_seq_done           (eye_seq_done),
+      .vref_seq_point_valid   (vref_seq_point_valid),
+      .vref_seq_code0         (vref_seq_code[0]),
+      .vref_seq_group_mask    (vref_seq_group_mask),
+      .vref_seq_uniform       (vref_seq_uniform),
+      .vref_seq_unit_en       (vref_seq_unit_en),
+      .vref_seq_halve         (vref_seq_halve),
+      .vref_seq_done          (vref_seq_done),
+      .drift_seq_osc_req      (drift_seq_osc_req),
+      .drift_seq_osc_ch       (drift_seq_osc_ch),
+      .drift_seq_osc_read     (drift_seq_osc_read),
+      .issue_ctrl_cmd_taken   (issue_cmd_taken),
+      .issue_ctrl_cmd_busy    (issue_cmd_busy),
+      .issue_ctrl_probe_done  (issue_probe_done),
+      .ctrl_issue_twr         (issue_twr),
+      .ctrl_issue_cmd_valid   (issue_cmd_valid),
+      .ctrl_issue_cmd         (issue_cmd),
+      .ctrl_issue_probe_start (issue_probe_start),
+      .units_ctrl_scratch     (scratch),
+      .units_ctrl_count       (osc_count),
+      .units_ctrl_walk_next   (walk_left_next),
+      .units_ctrl_walk_slot   (walk_slot),
+      .units_ctrl_walk_data   (walk_data),
+      .units_ctrl_walk_miss   (walk_miss),
+      .ctrl_units_cap_valid   (cap_valid),
+      .ctrl_units_cap_idx     (cap_idx),
+      .ctrl_units_scratch_load(scratch_load),
+      .ctrl_units_scratch_data(scratch_data),
+      .ctrl_units_count_lo    (count_lo),
+      .ctrl_units_count_hi    (count_hi),
+      .ctrl_units_walk_left   (walk_left),
+      .fix_ctrl_done          (fix_done),
+      .fix_ctrl_apply         (fix_apply),
+      .ctrl_fix_start         (fix_start),
+      .ctrl_seq_inst          (inst),
+      .ctrl_seq_step_over     (step_over),
+      .ctrl_seq_ch            (ctrl_ch),
+      .ctrl_seq_step          (ctrl_step),
+      .ctrl_seq_trim_rd       (ctrl_trim_rd),
+      .ctrl_seq_mrt_rd_valid  (ctrl_mrt_rd_valid),
+      .ctrl_seq_mrt_rd_idx    (ctrl_mrt_rd_idx),
+      .ctrl_seq_job_done      (ctrl_job_done),
+      .ctrl_seq_job_status    (ctrl_job_status),
+      .ctrl_seq_timeout_ch    (ctrl_timeout_ch),
+      .ctrl_seq_step_err      (ctrl_step_err),
+      .ctrl_seq_eye_clear     (ctrl_eye_clear),
+      .ctrl_seq_eye_start     (ctrl_eye_start),
+      .ctrl_seq_eye_unit_en   (ctrl_eye_unit_en),
+      .ctrl_seq_eye_rescan    (ctrl_eye_rescan),
+      .ctrl_seq_eye_recenter  (ctrl_eye_recenter),
+      .ctrl_seq_eye_gate      (ctrl_eye_gate),
+      .ctrl_seq_eye_grid_halve(ctrl_eye_grid_halve),
+      .ctrl_seq_vref_clear    (ctrl_vref_clear),
+      .ctrl_seq_vref_start    (ctrl_vref_start),
+      .ctrl_seq_vref_ack      (ctrl_vref_ack),
+      .ctrl_seq_pat_clear     (ctrl_pat_clear),
+      .ctrl_seq_pat_load      (ctrl_pat_load),
+      .ctrl_seq_pat_lo        (ctrl_pat_lo),
+      .ctrl_seq_pat_hi        (ctrl_pat_hi),
+      .ctrl_seq_pat_inv       (ctrl_pat_inv),
+      .ctrl_seq_osc_done      (ctrl_osc_done),
+      .ctrl_seq_signature     (ctrl_signature)
+  );
 
   // WORD OF THE WALK
   always_comb begin
@@ -278,454 +271,6 @@ module mrw_train_seq
       OP_FIX_WB:   walk_kind = WALK_FIX;
       default:     walk_kind = WALK_EYE;
     endcase
-  end
-
-  // SEQUENCER
-  always_comb begin
-    ctrl_d = ctrl_q;
-    ctrl_d.trim_rd = '0;
-    ctrl_d.mrt_rd_valid = 1'b0;
-    ctrl_d.mrt_rd_idx = '0;
-    ctrl_d.pat_load = 1'b0;
-    ctrl_d.pat_clear = 1'b0;
-    ctrl_d.eye_start = 1'b0;
-    ctrl_d.eye_clear = 1'b0;
-    ctrl_d.vref_start = 1'b0;
-    ctrl_d.vref_clear = 1'b0;
-    ctrl_d.vref_ack = 1'b0;
-    ctrl_d.job_done = 1'b0;
-    ctrl_d.osc_done = 1'b0;
-    ctrl_d.rd_cap = ctrl_q.trim_rd.valid;
-    ctrl_d.rd_cap_unit = ctrl_q.rd_unit;
-    ctrl_d.mrt_cap = ctrl_q.mrt_rd_valid;
-    pat_lo_en = 1'b0;
-    pat_hi_en = 1'b0;
-    pat_inv_en = 1'b0;
-    issue_twr = '0;
-    issue_cmd_valid = 1'b0;
-    issue_cmd = '0;
-    issue_probe_start = 1'b0;
-    fix_start = 1'b0;
-    scratch_load = 1'b0;
-    scratch_data = '0;
-    count_lo = 1'b0;
-    count_hi = 1'b0;
-
-    // step timer
-    if (ctrl_q.step_active) begin
-      ctrl_d.step_count = ctrl_q.step_count + 1'b1;
-    end
-
-    if (eye_seq_done) begin
-      ctrl_d.eye_done = 1'b1;
-    end
-    if (vref_seq_done) begin
-      ctrl_d.vref_done = 1'b1;
-    end
-
-    // a start seen while busy waits for the sequencer
-    if (dfi_eng_job_start) begin
-      ctrl_d.start_pending = 1'b1;
-      ctrl_d.start_job = dfi_eng_job;
-    end
-
-    unique case (ctrl_q.state)
-      SEQ_IDLE: begin
-        if (job_request && !issue_cmd_busy) begin
-          ctrl_d.start_pending = 1'b0;
-          ctrl_d.start_job = JOB_NONE;
-          ctrl_d.drift = 1'b0;
-          ctrl_d.drift_read = 1'b0;
-          ctrl_d.ch = '0;
-          ctrl_d.step_err = '0;
-          ctrl_d.eye_clear = 1'b1;
-          ctrl_d.pat_clear = 1'b1;
-          ctrl_d.vref_clear = 1'b1;
-          ctrl_d.state = SEQ_DECODE;
-          unique case (job_selected)
-            JOB_TRAIN:   ctrl_d.pc = L_TRAIN;
-            JOB_RESTORE: ctrl_d.pc = L_RESTORE;
-            default: begin
-              ctrl_d.job_done = 1'b1;
-              ctrl_d.job_status = JOB_OK;
-              ctrl_d.state = SEQ_IDLE;
-            end
-          endcase
-        end else if (drift_seq_osc_req && !issue_cmd_busy) begin
-          ctrl_d.drift = 1'b1;
-          ctrl_d.drift_read = drift_seq_osc_read;
-          ctrl_d.ch = drift_seq_osc_ch;
-          ctrl_d.pc = drift_seq_osc_read ? L_DRIFT_READ : L_DRIFT_START;
-          ctrl_d.state = SEQ_DECODE;
-        end
-      end
-
-      SEQ_DECODE: begin
-        unique case (inst.op)
-          OP_JOB_END: begin
-            if (ctrl_q.drift) begin
-              ctrl_d.osc_done = drift_match;
-              ctrl_d.drift = 1'b0;
-            end else begin
-              ctrl_d.job_done   = 1'b1;
-              ctrl_d.job_status = (ctrl_q.step_err != '0) ? JOB_STEP_ERR : JOB_OK;
-            end
-            ctrl_d.state = SEQ_IDLE;
-          end
-          OP_STEP_BEGIN: begin
-            if (regs_eng_cfg.step_en[inst.step]) begin
-              ctrl_d.step = inst.step;
-              ctrl_d.step_active = 1'b1;
-              ctrl_d.step_count = STEP_CNT_W'(1);
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end else begin
-              ctrl_d.pc = inst.target;
-            end
-          end
-          OP_STEP_END: begin
-            ctrl_d.step_active = 1'b0;
-            ctrl_d.step_count = '0;
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_CH_LOOP: begin
-            if (ctrl_q.ch == CH_W'(NUM_CH - 1)) begin
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end else begin
-              ctrl_d.ch = ctrl_q.ch + 1'b1;
-              ctrl_d.pc = inst.target;
-            end
-          end
-          OP_JMP: begin
-            ctrl_d.pc = inst.target;
-          end
-          OP_TRD_UNITS, OP_TRD_WORD, OP_TRD_VREF: begin
-            ctrl_d.trim_rd = '{
-                valid: 1'b1,
-                ch: ctrl_q.ch,
-                slot: unit_slot(inst.unit_set, '0, inst.offset)
-            };
-            ctrl_d.rd_unit = '0;
-            ctrl_d.rd_next = UNIT_CNT_W'(1);
-            ctrl_d.state = SEQ_TRD;
-          end
-          OP_MRW, OP_MRR: begin
-            if (drift_quit) begin
-              ctrl_d.drift = 1'b0;
-              ctrl_d.state = SEQ_IDLE;
-            end else if (!drift_hold) begin
-              ctrl_d.mrt_rd_valid = 1'b1;
-              ctrl_d.mrt_rd_idx = inst.entry;
-              ctrl_d.state = SEQ_MRT;
-            end
-          end
-          OP_CMD: begin
-            if (drift_quit) begin
-              ctrl_d.drift = 1'b0;
-              ctrl_d.state = SEQ_IDLE;
-            end else if (!drift_hold) begin
-              issue_cmd_valid = 1'b1;
-              issue_cmd = '{
-                  ch: ctrl_q.ch,
-                  op: inst.cmd,
-                  mr_addr: '0,
-                  mr_opcode: '0,
-                  last: 1'b1
-              };
-              ctrl_d.state = SEQ_CMD;
-            end
-          end
-          OP_PAT_LOAD: begin
-            ctrl_d.pat_load = 1'b1;
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_EYE_START: begin
-            ctrl_d.eye_start = 1'b1;
-            ctrl_d.eye_done = 1'b0;
-            ctrl_d.eye_setting = (ctrl_q.step == STEP_GATE) ? EYE_GATE : EYE_SCAN;
-            ctrl_d.eye_halve = 1'b0;
-            ctrl_d.eye_unit_en = inst_unit_mask;
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_EYE_WAIT: begin
-            if (ctrl_q.eye_done || eye_seq_done) begin
-              ctrl_d.pc = inst.target;
-            end else if (eye_seq_probe_valid) begin
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end
-          end
-          OP_PROBE: begin
-            issue_probe_start = 1'b1;
-            ctrl_d.state = SEQ_PROBE;
-          end
-          OP_EYE_WB, OP_VREF_WB: begin
-            ctrl_d.walk_left = inst_unit_mask;
-            ctrl_d.state = SEQ_WALK;
-          end
-          OP_FIX_WB: begin
-            if (fix_apply) begin
-              ctrl_d.walk_left = inst_unit_mask;
-              ctrl_d.state = SEQ_WALK;
-            end else begin
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end
-          end
-          OP_FIX_START: begin
-            fix_start = 1'b1;
-            ctrl_d.state = SEQ_FIX;
-          end
-          OP_CH_FIRST: begin
-            ctrl_d.ch = '0;
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_EYE_RECENTER: begin
-            ctrl_d.eye_start = 1'b1;
-            ctrl_d.eye_done = 1'b0;
-            ctrl_d.eye_setting = EYE_RECENTER;
-            ctrl_d.eye_halve = 1'b0;
-            ctrl_d.eye_unit_en = inst_unit_mask;
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_WAIT: begin
-            ctrl_d.wait_count = (inst.wait_for == WAIT_OSC) ? regs_eng_cfg.osc_runtime
-                                                            : 16'(regs_eng_cfg.settle);
-            ctrl_d.state = SEQ_WAIT;
-          end
-          OP_TWR: begin
-            issue_twr = '{
-                valid: 1'b1,
-                mode: inst.mode,
-                ch: ctrl_q.ch,
-                slot: unit_slot(UNITS_ONE, '0, inst.offset),
-                data: scratch
-            };
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_VREF_START: begin
-            ctrl_d.vref_start = 1'b1;
-            ctrl_d.vref_done = 1'b0;
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_VREF_WAIT: begin
-            if (ctrl_q.vref_done || vref_seq_done) begin
-              ctrl_d.pc = inst.target;
-            end else if (vref_seq_point_valid) begin
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end
-          end
-          OP_VREF_TWR: begin
-            if (vref_seq_uniform) begin
-              issue_twr = '{
-                  valid: 1'b1,
-                  mode: TWR_CHANNEL,
-                  ch: ctrl_q.ch,
-                  slot: unit_slot(UNITS_ONE, '0, inst.offset),
-                  data: TRIM_DATA_W'(vref_seq_code[0])
-              };
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end else if (vref_seq_group_mask != '0) begin
-              ctrl_d.walk_left = NUM_UNITS'(vref_seq_group_mask);
-              ctrl_d.state = SEQ_WALK;
-            end else begin
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end
-          end
-          OP_VREF_CODE: begin
-            scratch_load = 1'b1;
-            scratch_data = TRIM_DATA_W'(vref_seq_code[0]);
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_VREF_ACK: begin
-            ctrl_d.vref_ack = 1'b1;
-            ctrl_d.eye_start = 1'b1;
-            ctrl_d.eye_done = 1'b0;
-            ctrl_d.eye_setting = EYE_GRID;
-            ctrl_d.eye_halve = vref_seq_halve;
-            ctrl_d.eye_unit_en = vref_seq_unit_en;
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          OP_OSC_WORD: begin
-            scratch_load = 1'b1;
-            scratch_data = {1'b1, osc_count};
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-          default: begin
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-          end
-        endcase
-      end
-
-      // trim reads, one request a cycle, data in the cycle after the request
-      SEQ_TRD: begin
-        if (ctrl_q.rd_next < inst_unit_count) begin
-          ctrl_d.trim_rd = '{
-              valid: 1'b1,
-              ch: ctrl_q.ch,
-              slot: unit_slot(inst.unit_set, 5'(ctrl_q.rd_next), inst.offset)
-          };
-          ctrl_d.rd_unit = UNIT_IDX_W'(ctrl_q.rd_next);
-          ctrl_d.rd_next = ctrl_q.rd_next + 1'b1;
-        end
-        if (ctrl_q.rd_cap && (UNIT_CNT_W'(ctrl_q.rd_cap_unit) == inst_unit_count - 1'b1)) begin
-          ctrl_d.pc = ctrl_q.pc + 1'b1;
-          ctrl_d.state = SEQ_DECODE;
-        end
-      end
-
-      SEQ_MRT: begin
-        if (drift_quit) begin
-          ctrl_d.drift = 1'b0;
-          ctrl_d.state = SEQ_IDLE;
-        end else if (ctrl_q.mrt_cap) begin
-          issue_cmd_valid = 1'b1;
-          issue_cmd = '{
-              ch: ctrl_q.ch,
-              op: (inst.op == OP_MRR) ? CMD_MRR : CMD_MRW,
-              mr_addr: regs_eng_mrt_rd_data.addr,
-              mr_opcode: (inst.op == OP_MRR) ? 8'h00 : mrw_opcode,
-              last: 1'b1
-          };
-          pat_lo_en = (inst.op == OP_MRW) && (inst.pat == PAT_LO);
-          pat_hi_en = (inst.op == OP_MRW) && (inst.pat == PAT_HI);
-          pat_inv_en = (inst.op == OP_MRW) && (inst.pat == PAT_INV);
-          ctrl_d.state = SEQ_CMD;
-        end
-      end
-
-      SEQ_CMD: begin
-        if (issue_cmd_taken) begin
-          if (inst.op == OP_MRR) begin
-            ctrl_d.state = SEQ_RSP;
-          end else begin
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-            ctrl_d.state = SEQ_DECODE;
-          end
-        end
-      end
-
-      // one-beat MRR response of the channel
-      SEQ_RSP: begin
-        if (cmd_rsp_valid && (cmd_rsp_ch == ctrl_q.ch)) begin
-          count_lo = (inst.pat == PAT_LO);
-          count_hi = (inst.pat == PAT_HI);
-          if (cmd_rsp_last) begin
-            ctrl_d.pc = ctrl_q.pc + 1'b1;
-            ctrl_d.state = SEQ_DECODE;
-          end
-        end
-      end
-
-      SEQ_WAIT: begin
-        if (drift_quit) begin
-          ctrl_d.drift = 1'b0;
-          ctrl_d.state = SEQ_IDLE;
-        end else if (ctrl_q.wait_count == '0) begin
-          ctrl_d.pc = ctrl_q.pc + 1'b1;
-          ctrl_d.state = SEQ_DECODE;
-        end else begin
-          ctrl_d.wait_count = ctrl_q.wait_count - 1'b1;
-        end
-      end
-
-      SEQ_FIX: begin
-        if (fix_done) begin
-          ctrl_d.pc = ctrl_q.pc + 1'b1;
-          ctrl_d.state = SEQ_DECODE;
-        end
-      end
-
-      SEQ_PROBE: begin
-        if (issue_probe_done) begin
-          ctrl_d.pc = ctrl_q.pc + 1'b1;
-          ctrl_d.state = SEQ_DECODE;
-        end
-      end
-
-      // one word write a cycle, ascending unit order
-      SEQ_WALK: begin
-        issue_twr = '{
-            valid: 1'b1,
-            mode: TWR_WORD,
-            ch: ctrl_q.ch,
-            slot: walk_slot,
-            data: walk_data
-        };
-        if (walk_miss) begin
-          ctrl_d.step_err[ctrl_q.step] = 1'b1;
-        end
-        if (inst.op == OP_VREF_WB) begin
-          scratch_load = 1'b1;
-          scratch_data = walk_data;
-        end
-        ctrl_d.walk_left = walk_left_next;
-        if (walk_left_next == '0) begin
-          ctrl_d.pc = ctrl_q.pc + 1'b1;
-          ctrl_d.state = SEQ_DECODE;
-        end
-      end
-
-      default: begin
-        ctrl_d.state = SEQ_IDLE;
-      end
-    endcase
-
-    // Step limit. The job ends at once and responses still on their way are
-    // dropped, but an offered command stays valid until it is taken.
-    if (step_over) begin
-      ctrl_d.state = SEQ_IDLE;
-      ctrl_d.step_active = 1'b0;
-      ctrl_d.step_count = '0;
-      ctrl_d.trim_rd = '0;
-      ctrl_d.mrt_rd_valid = 1'b0;
-      ctrl_d.mrt_rd_idx = '0;
-      ctrl_d.pat_load = 1'b0;
-      ctrl_d.eye_start = 1'b0;
-      ctrl_d.vref_start = 1'b0;
-      ctrl_d.vref_ack = 1'b0;
-      ctrl_d.eye_clear = 1'b1;
-      ctrl_d.pat_clear = 1'b1;
-      ctrl_d.vref_clear = 1'b1;
-      ctrl_d.job_done = 1'b1;
-      ctrl_d.job_status = JOB_TIMEOUT;
-      ctrl_d.timeout_ch = ctrl_q.ch;
-      issue_twr = '0;
-      issue_cmd_valid = 1'b0;
-      issue_probe_start = 1'b0;
-      fix_start = 1'b0;
-    end
-  end
-
-  // CONTROL REGISTERS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_q <= '0;
-    end else if (safe_eng_abort) begin
-      ctrl_q <= '0;
-    end else begin
-      ctrl_q <= ctrl_d;
-    end
-  end
-
-  // CALIBRATION PATTERN BYTES
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pat_lo_q  <= '0;
-      pat_hi_q  <= '0;
-      pat_inv_q <= '0;
-    end else if (safe_eng_abort) begin
-      pat_lo_q  <= '0;
-      pat_hi_q  <= '0;
-      pat_inv_q <= '0;
-    end else begin
-      if (pat_lo_en) begin
-        pat_lo_q <= regs_eng_mrt_rd_data.opcode;
-      end
-      if (pat_hi_en) begin
-        pat_hi_q <= regs_eng_mrt_rd_data.opcode;
-      end
-      if (pat_inv_en) begin
-        pat_inv_q <= regs_eng_mrt_rd_data.opcode;
-      end
-    end
   end
 
   // PROBE AND COMMAND ISSUE
@@ -738,7 +283,7 @@ module mrw_train_seq
       .rst_n                 (rst_n),
       .safe_eng_abort        (safe_eng_abort),
       .seq_issue_stop        (step_over),
-      .seq_issue_ch          (ctrl_q.ch),
+      .seq_issue_ch          (ctrl_ch),
       .seq_issue_settle      (regs_eng_cfg.settle),
       .seq_issue_passes      (regs_eng_cfg.passes),
       .seq_issue_twr         (issue_twr),
@@ -776,10 +321,6 @@ module mrw_train_seq
   );
 
   // UNIT DEFAULTS, SCRATCH WORD AND COUNT
-  logic cap_valid;
-  uc_dst_e cap_dst;
-
-  assign cap_valid = ctrl_q.rd_cap && (ctrl_q.state == SEQ_TRD);
   assign cap_dst = (inst.op == OP_TRD_WORD) ? DST_SCRATCH :
                    (inst.op == OP_TRD_VREF) ? DST_VREF : DST_UNIT;
 
@@ -792,7 +333,7 @@ module mrw_train_seq
       .safe_eng_abort        (safe_eng_abort),
       .seq_units_cap_valid   (cap_valid),
       .seq_units_cap_dst     (cap_dst),
-      .seq_units_cap_idx     (ctrl_q.rd_cap_unit),
+      .seq_units_cap_idx     (cap_idx),
       .drv_eng_trim_rd_data  (drv_eng_trim_rd_data),
       .seq_units_scratch_load(scratch_load),
       .seq_units_scratch_data(scratch_data),
@@ -803,7 +344,7 @@ module mrw_train_seq
       .units_seq_vref_dflt   (vref_dflt),
       .units_seq_scratch     (scratch),
       .units_seq_count       (osc_count),
-      .seq_units_walk_left   (ctrl_q.walk_left),
+      .seq_units_walk_left   (walk_left),
       .seq_units_walk_kind   (walk_kind),
       .seq_units_walk_set    (inst.unit_set),
       .seq_units_walk_offset (inst.offset),
@@ -843,22 +384,22 @@ module mrw_train_seq
   );
 
   // OUTPUTS, idle from the first abort cycle
-  assign eng_drv_trim_rd = safe_eng_abort ? '0 : ctrl_q.trim_rd;
-  assign eng_regs_mrt_rd_valid = ctrl_q.mrt_rd_valid && !safe_eng_abort;
-  assign eng_regs_mrt_rd_idx = ctrl_q.mrt_rd_idx;
-  assign eng_dfi_job_done = ctrl_q.job_done && !safe_eng_abort;
-  assign eng_dfi_job_status = ctrl_q.job_status;
-  assign eng_dfi_timeout_ch = ctrl_q.timeout_ch;
-  assign eng_dfi_step_err = ctrl_q.step_err;
+  assign eng_drv_trim_rd = safe_eng_abort ? '0 : ctrl_trim_rd;
+  assign eng_regs_mrt_rd_valid = ctrl_mrt_rd_valid && !safe_eng_abort;
+  assign eng_regs_mrt_rd_idx = ctrl_mrt_rd_idx;
+  assign eng_dfi_job_done = ctrl_job_done && !safe_eng_abort;
+  assign eng_dfi_job_status = ctrl_job_status;
+  assign eng_dfi_timeout_ch = ctrl_timeout_ch;
+  assign eng_dfi_step_err = ctrl_step_err;
 
   // eye search settings, sampled with the start
-  assign seq_eye_clear = ctrl_q.eye_clear || safe_eng_abort;
-  assign seq_eye_start = ctrl_q.eye_start && !safe_eng_abort;
-  assign seq_eye_unit_en = ctrl_q.eye_unit_en;
+  assign seq_eye_clear = ctrl_eye_clear || safe_eng_abort;
+  assign seq_eye_start = ctrl_eye_start && !safe_eng_abort;
+  assign seq_eye_unit_en = ctrl_eye_unit_en;
   assign seq_eye_min_run = regs_eng_cfg.min_run;
   assign seq_eye_passes = regs_eng_cfg.passes;
-  assign seq_eye_rescan = (ctrl_q.eye_setting == EYE_SCAN);
-  assign seq_eye_recenter = (ctrl_q.eye_setting == EYE_RECENTER);
+  assign seq_eye_rescan = ctrl_eye_rescan;
+  assign seq_eye_recenter = ctrl_eye_recenter;
 
   always_comb begin
     seq_eye_center = '0;
@@ -872,12 +413,11 @@ module mrw_train_seq
     seq_eye_range_start = '0;
     seq_eye_coarse_step = 10'(regs_eng_cfg.coarse_step);
     seq_eye_points = regs_eng_cfg.scan_points;
-    if (ctrl_q.eye_setting inside {EYE_GATE, EYE_RECENTER}) begin
+    if (ctrl_eye_gate || ctrl_eye_recenter) begin
       seq_eye_range_start = regs_eng_cfg.gate_start;
-      seq_eye_coarse_step = (ctrl_q.eye_setting == EYE_RECENTER) ? 10'(2 * TAPS_PER_UI) :
-                                                                   10'(TAPS_PER_UI);
+      seq_eye_coarse_step = ctrl_eye_recenter ? 10'(2 * TAPS_PER_UI) : 10'(TAPS_PER_UI);
       seq_eye_points = regs_eng_cfg.gate_points;
-    end else if ((ctrl_q.eye_setting == EYE_GRID) && ctrl_q.eye_halve) begin
+    end else if (ctrl_eye_grid_halve) begin
       seq_eye_coarse_step = (regs_eng_cfg.coarse_step > 8'd1) ?
                             10'(regs_eng_cfg.coarse_step[7:1]) : 10'd1;
       seq_eye_points = (regs_eng_cfg.scan_points > 8'd127) ?
@@ -886,11 +426,11 @@ module mrw_train_seq
   end
 
   // Vref search
-  assign seq_vref_clear = ctrl_q.vref_clear || safe_eng_abort;
-  assign seq_vref_start = ctrl_q.vref_start && !safe_eng_abort;
-  assign seq_vref_point_ack = ctrl_q.vref_ack && !safe_eng_abort;
-  assign seq_vref_per_lane = (ctrl_q.step == STEP_RD_2D);
-  assign seq_vref_grid = (ctrl_q.step == STEP_RD_2D) ? regs_eng_cfg.rd_vref : regs_eng_cfg.wr_vref;
+  assign seq_vref_clear = ctrl_vref_clear || safe_eng_abort;
+  assign seq_vref_start = ctrl_vref_start && !safe_eng_abort;
+  assign seq_vref_point_ack = ctrl_vref_ack && !safe_eng_abort;
+  assign seq_vref_per_lane = (ctrl_step == STEP_RD_2D);
+  assign seq_vref_grid = (ctrl_step == STEP_RD_2D) ? regs_eng_cfg.rd_vref : regs_eng_cfg.wr_vref;
 
   always_comb begin
     for (int lane = 0; lane < LANES_PER_CH; lane++) begin
@@ -899,16 +439,16 @@ module mrw_train_seq
   end
 
   // pattern unit
-  assign seq_pat_clear = ctrl_q.pat_clear || safe_eng_abort;
-  assign seq_pat_load = ctrl_q.pat_load && !safe_eng_abort;
-  assign seq_pat_lo = pat_lo_q;
-  assign seq_pat_hi = pat_hi_q;
-  assign seq_pat_inv = pat_inv_q;
+  assign seq_pat_clear = ctrl_pat_clear || safe_eng_abort;
+  assign seq_pat_load = ctrl_pat_load && !safe_eng_abort;
+  assign seq_pat_lo = ctrl_pat_lo;
+  assign seq_pat_hi = ctrl_pat_hi;
+  assign seq_pat_inv = ctrl_pat_inv;
   assign seq_pat_pattern = regs_eng_cfg.pattern;
 
   // The closing pass re-centres the gate inside the OSC step
   always_comb begin
-    unique case ((ctrl_q.eye_setting == EYE_RECENTER) ? STEP_GATE : ctrl_q.step)
+    unique case (ctrl_eye_recenter ? STEP_GATE : ctrl_step)
       STEP_CA:                seq_pat_mode = PM_CBT;
       STEP_WL:                seq_pat_mode = PM_WL;
       STEP_GATE:              seq_pat_mode = PM_CAL_LANE;
@@ -918,29 +458,12 @@ module mrw_train_seq
   end
 
   // drift measurement
-  assign seq_drift_osc_done  = ctrl_q.osc_done && !safe_eng_abort;
+  assign seq_drift_osc_done  = ctrl_osc_done && !safe_eng_abort;
   assign seq_drift_osc_count = osc_count;
   assign seq_drift_osc_base  = scratch;
   assign seq_drift_osc_ofs   = unit_dflt[LANES_PER_CH-1:0];
 
   // STATE SIGNATURE
-  localparam int unsigned SIG_W = 16;
-  localparam int unsigned CTRL_W = $bits(seq_ctrl_t);
-  localparam int unsigned DATA_W = 3 * 8;
-  localparam int unsigned SIG_CHUNKS = (CTRL_W + DATA_W + SIG_W - 1) / SIG_W;
-
-  logic [SIG_CHUNKS*SIG_W-1:0] state_bits;
-  logic [SIG_W-1:0] core_signature;
-
-  assign state_bits = (SIG_CHUNKS * SIG_W)'({ctrl_q, pat_lo_q, pat_hi_q, pat_inv_q});
-
-  always_comb begin
-    core_signature = '0;
-    for (int chunk = 0; chunk < SIG_CHUNKS; chunk++) begin
-      core_signature ^= state_bits[chunk*SIG_W+:SIG_W];
-    end
-  end
-
-  assign seq_eng_signature = core_signature ^ issue_signature ^ units_signature ^ fix_signature;
+  assign seq_eng_signature   = ctrl_signature ^ issue_signature ^ units_signature ^ fix_signature;
 
 endmodule
