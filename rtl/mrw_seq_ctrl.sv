@@ -98,6 +98,7 @@ module mrw_seq_ctrl
   localparam int unsigned UNIT_CNT_W = $clog2(NUM_UNITS + 1);
   localparam int unsigned STEP_CNT_W = 25;  // one above STEP_LIMIT, so the timer never wraps
   localparam logic [NUM_UNITS-1:0] LANE_UNITS = NUM_UNITS'({LANES_PER_CH{1'b1}});
+
   typedef enum logic [3:0] {
     SEQ_IDLE   = 4'd0,
     SEQ_DECODE = 4'd1,
@@ -181,6 +182,7 @@ module mrw_seq_ctrl
   logic      [           7:0] mrw_opcode;
   logic      [UNIT_CNT_W-1:0] inst_unit_count;
   logic      [ NUM_UNITS-1:0] inst_unit_mask;
+
   assign inst = UCODE_ROM[ctrl_q.pc];
   assign step_over = ctrl_q.step_active &&
                      (ctrl_q.step_count > STEP_CNT_W'(regs_eng_cfg.step_limit));
