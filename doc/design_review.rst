@@ -158,6 +158,11 @@ or says that none does yet.
      - The closing pass re-centres the gate one UI either side, so for a window up to 2T wide the far edge leaves the scan as soon as the gate drifts, and the gate keeps up to 11 taps of the drift during training.
      - The closing re-centre, in training and restore, scans two UI either side.
      - ``drift_residual`` (gate at ``dfi_init_complete`` from 11.5 to 3.5 taps at NUM_CH 4), ``train_restore`` with ``+DRIFT=1``
+   * - DR-31
+     - high
+     - At TAPS_PER_UI 256 and 4266 MT/s the device model's jitter reaches T/32, which is 8 taps against the 2-tap figure. Within about the jitter of an edge a position passes or fails its majority vote by chance, and the edge rule takes the first window of F passing votes wherever it falls in that band, so each edge can be several taps off. A centre takes half of the two edge errors, and a write-leveling result, which is one edge, takes all of it. The fine scans add to this, because when the coarse point below the chosen run lies inside the eye but fails its vote, the left scan starts inside the band. ``train_full`` seed 28 (channel jitter 8, P = 3) leaves write DQ 2 of channel 0 4 taps from its true centre, and ``rate_switch`` seed 2 (jitter 8, P = 5) three read DQ 3 taps.
+     - Not fixed. No setting within the specification meets the figure: P is at most 7, and with P = 7 ``make centering`` at TAPS_PER_UI 256 gave 117 of 200 channels within 2 taps (58.5%), and each miss was 3 to 6 taps, with the worst word in write leveling on 34 channels, write DQ on 24, read DQ on 21 and CA on 4. A larger F only moves each edge to the end of the band, which is as uncertain, and S only sets where the fine scans start. We propose a rule change in the specification and the reference model, with each edge taken from the passes counted over its fine scan rather than from the first window of majority votes.
+     - ``rate_switch`` seed 2 (expected failure), the centring line of ``train_full`` seed 28, ``make centering`` with ``CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"``
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free

@@ -117,7 +117,7 @@ unless stated.
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Initial training of one set point | at most 600,000 cycles | 215,113 cycles (`train_time`, P = 1); 190,637 to 422,878 over the 100 centring runs, median 292,150 | `make test`, `make centering` |
-| Trained centres within 2 taps of the true centre | 95% of 200 channels | 199 of 200 (99.5%); the miss is channel seed 100041 (write leveling, see known issues) | `make centering` |
+| Trained centres within 2 taps of the true centre | 95% of 200 channels | 199 of 200 (99.5%); the miss is channel seed 100041 (write leveling, see known issues). TAPS_PER_UI 256 at 4266 MT/s with P = 7: 117 of 200 (58.5%, missed, design review DR-31) | `make centering`; at TAPS_PER_UI 256 with `CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"` |
 | Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | default build: write DQ 3.0, gate 2.5 taps (met); NUM_CH 4: 5.0 and 3.5; TAPS_PER_UI 256 at 4266 MT/s: 8.0 and 5.5; at 533 MT/s: 3.0 and 5.0 (missed, see known issues). Tracking alone from the end of training (`drift_follow`): write DQ 1, gate 2 taps in all four builds | `make test` (`drift_residual`, `drift_follow`) |
 | Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst for engine and response-filter upsets, 3 for store flips | `make test` (`fault_*` lines) |
 | Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -47.5 ps worst, 75 failing endpoints (missed, see known issues) | `make synth` |
