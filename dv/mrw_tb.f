@@ -10,5 +10,6 @@ dv/checkers/mrw_train_seq_chk.sv
 dv/checkers/mrw_eye_search_chk.sv
 dv/checkers/mrw_vref_search_chk.sv
 dv/checkers/mrw_formal_props_chk.sv
+dv/checkers/mrw_cover_chk.sv
 dv/tb/mrw_tb_dram.sv
 dv/tb/mrw_tb.sv
