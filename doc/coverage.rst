@@ -146,9 +146,10 @@ Every other unit of ``rtl/mrw.f`` with points is at 100% of both.
 The total is 3480 of 3578 lines and 2827 of 2902 branches.
 
 Both cover properties of ``mrw_apb_chk`` were hit (``c_shadow_access``
-10838 times, ``c_error_response`` 14944 times). They are the only cover
-properties in the checkers so far, and the test plan lists no further cover
-points.
+10838 times, ``c_error_response`` 14944 times). They were the only cover
+properties in the checkers at that commit. The cover points of the test
+plan (``mrw_cover_chk``) came later and have not been counted under
+Verilator yet.
 
 The annotated files mark excluded lines ``%000000`` like any other, because
 ``verilator_coverage`` does not read the exclusion file.

@@ -298,7 +298,8 @@ train_no_eye          A DQ with no read eye and one with no write eye: default
                       word, step error, the other bits trained.
 train_stall           The command port stalls past ``STEP_LIMIT``: time-out with
                       its channel, defaults on the channel, recovery MRWs of every
-                      channel, the set point left untrained.
+                      channel, the set point left untrained. One line stalls in
+                      each step.
 train_switch          Switch to an untrained set point after another was trained,
                       and tracked under drift, with a step disabled: every word of
                       the new set point against the model (DR-02).
@@ -657,6 +658,76 @@ same run a flip of bit 7 of filter A's ``stale_q`` before ``dfi_init_start``
 fell left the handshake under the fault without completion for 400,000
 cycles, with 4 of the 8 recovery MRWs sent, where Safe state says that
 every handshake under the fault completes.
+
+Cover points
+------------
+
+The cover properties of ``dv/checkers/mrw_cover_chk.sv`` mark the corner
+cases of the test plan. They are written on unit ports and status outputs,
+and on a few flops of the drift tracker, the response filter and the two
+scrubbers where no port shows the case. ``make coverage`` counts every point
+and fails on one that is never hit, unless it is listed with its reason in
+``dv/coverage/cover_waivers``. In the names below ``<step>`` is one of
+``ca``, ``wl``, ``gate``, ``rd_dq``, ``rd_2d``, ``wr_dq``, ``wr_2d`` and
+``osc``.
+
+A step's outcome is taken when a training job ends. The step a step-limit
+stop falls in is the highest step that a command, a Vref or mode-entry MRW
+or a training write of the stopped channel has named, so a stop before the
+first such event of a step is counted against the step before it. The OSC step
+searches nothing and its re-centre finds every lane, so it has no no-eye
+point.
+
+============================= ============================================== ==========================
+Label                         What it shows                                  Test line
+============================= ============================================== ==========================
+``c_<step>_centred``          the job ends with the step enabled, no error   ``train_ca``, ``train_wl``,
+                              bit and no time-out                            ``gate_train``,
+                                                                             ``train_rd_dq``,
+                                                                             ``train_rd_2d``,
+                                                                             ``train_wr_dq``,
+                                                                             ``train_wr_2d``,
+                                                                             ``train_osc``
+``c_<step>_no_eye``           the job ends with the step's error bit set     ``train_no_eye`` (RD and
+                                                                             WR steps),
+                                                                             ``sbe_three`` (gate)
+``c_<step>_step_limit``       a step limit stops the job in the step         ``train_stall`` (one line
+                                                                             per step)
+``c_<step>_disabled``         the job ends with the step's ``STEP_EN`` clear ``train_ca`` and the other
+                                                                             single-step lines
+``c_eye_rescan_half``         the second coarse probe of a rescan pass lies  ``eye_rescan_noise``
+                              half the coarse step above the range start
+``c_eye_straddle``            a unit found with its edges in different UI    ``eye_straddle``
+``c_eye_narrow``              a unit found with a window narrower than the   ``eye_rescan_narrow``
+                              coarse step
+``c_eye_vote_split``          the passes of one probe disagree on a unit     ``eye_noise``
+``c_vref_tie``                a later Vref point scores exactly the group's  ``vref_ties``
+                              best so far
+``c_phyupd_granted``          a phyupd window is open                        ``phyupd_window``
+``c_phyupd_timeout``          a phyupd request times out                     ``drift_withhold``
+``c_phyupd_cut``              the controller drops its acknowledge under a   ``drift_cut_window``
+                              raised request
+``c_sbe_in_window``           an active word is corrected while an update    ``drift_sbe_window``
+                              window is open
+``c_mismatch_in_freq_change`` a lockstep mismatch between a rise of          ``ls_mid_freq``
+                              ``dfi_init_start`` under complete and the next
+                              complete
+``c_cause_lockstep``          safe-state entry with cause 1                  ``fault_engine_a``
+``c_cause_shadow``            safe-state entry with cause 2                  ``scrub_double``
+``c_cause_active``            safe-state entry with cause 3                  ``poison_delta``
+``c_cause_default``           safe-state entry with cause 4                  ``bad_default``
+``c_cause_mrt``               safe-state entry with cause 5                  none (waived)
+``c_drift_step_clamped``      a write step of 4 taps from a read whose       ``track_large_drift``
+                              offset error was larger
+``c_gate_step_phyupd``        a gate step lands in a phyupd window that the  ``track_gate_burst``
+                              gate request raised
+``c_late_beat_in_drain``      a response beat on a channel draining after a  none (waived)
+                              give-up
+``c_shadow_scrub_apb_race``   an APB write to a shadow word within 8 cycles  ``scrub_race``
+                              before or 6 after its scrub correction
+``c_table_scrub_apb_race``    a table-scrub correction dropped after an APB  none (waived)
+                              table write
+============================= ============================================== ==========================
 
 Other checks
 ------------

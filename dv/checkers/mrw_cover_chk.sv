@@ -33,7 +33,7 @@ module mrw_cover_top_chk
     input logic       [NUM_CH-1:0] dfi_phyupd_ack,
     input logic                    dfi_regs_phyupd_timeout,
     input logic       [NUM_CH-1:0] dfi_drv_win_open,
-    input logic       [       7:0] drv_regs_sbe_count,
+    input logic       [       7:0] drv_regs_sbe_count,  // active words corrected
 
     // HANDSHAKE AND FAULTS
     input logic        dfi_init_start,
@@ -47,9 +47,10 @@ module mrw_cover_top_chk
   // STEP IN PROGRESS PER CHANNEL
   // ---------------------------------------------------------------------
   // The steps of a channel run in step order, so the highest step named by a
-  // command, MR-table read or training write of the channel is the one in
-  // progress. A stop that comes before the first such event of a step is
-  // counted against the step before it.
+  // command, a Vref or mode-entry MRW or a training write of the channel is
+  // the one in progress. Only the write 2D step sends a write Vref MRW inside
+  // a training job. A stop that comes before the first such event of a step
+  // is counted against the step before it.
   typedef struct packed {
     logic  valid;
     step_e step;
@@ -85,7 +86,9 @@ module mrw_cover_top_chk
   function automatic step_mark_t step_of_entry(input logic [MRT_IDX_W-1:0] entry);
     case (entry)
       MRT_CBT_ENTER: return '{valid: 1'b1, step: STEP_CA};
+      MRT_CA_VREF:   return '{valid: 1'b1, step: STEP_CA};
       MRT_WL_ENTER:  return '{valid: 1'b1, step: STEP_WL};
+      MRT_WR_VREF:   return '{valid: 1'b1, step: STEP_WR_2D};
       default:       return '{valid: 1'b0, step: STEP_CA};
     endcase
   endfunction
@@ -179,6 +182,8 @@ module mrw_cover_top_chk
   c_osc_centred :
   cover property (@(posedge clk) disable iff (!rst_n_sync) step_centred[STEP_OSC]);
 
+  // The OSC step searches nothing and its re-centre finds every lane at its given
+  // centre, so it has no no-eye outcome.
   c_ca_no_eye : cover property (@(posedge clk) disable iff (!rst_n_sync) step_no_eye[STEP_CA]);
   c_wl_no_eye : cover property (@(posedge clk) disable iff (!rst_n_sync) step_no_eye[STEP_WL]);
   c_gate_no_eye :
@@ -191,7 +196,6 @@ module mrw_cover_top_chk
   cover property (@(posedge clk) disable iff (!rst_n_sync) step_no_eye[STEP_WR_DQ]);
   c_wr_2d_no_eye :
   cover property (@(posedge clk) disable iff (!rst_n_sync) step_no_eye[STEP_WR_2D]);
-  c_osc_no_eye : cover property (@(posedge clk) disable iff (!rst_n_sync) step_no_eye[STEP_OSC]);
 
   c_ca_step_limit :
   cover property (@(posedge clk) disable iff (!rst_n_sync) step_limit[STEP_CA]);
@@ -230,17 +234,17 @@ module mrw_cover_top_chk
   // ---------------------------------------------------------------------
   logic [NUM_CH-1:0] phyupd_open_q;
   logic [NUM_CH-1:0] win_open_q;
-  logic [       7:0] sbe_count_q;
+  logic [NUM_CH-1:0] win_open_q2;
 
   always_ff @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin
       phyupd_open_q <= '0;
       win_open_q    <= '0;
-      sbe_count_q   <= '0;
+      win_open_q2   <= '0;
     end else begin
       phyupd_open_q <= dfi_phyupd_req & dfi_phyupd_ack;
       win_open_q    <= dfi_drv_win_open;
-      sbe_count_q   <= drv_regs_sbe_count;
+      win_open_q2   <= win_open_q;
     end
   end
 
@@ -255,10 +259,10 @@ module mrw_cover_top_chk
   cover property (@(posedge clk) disable iff (!rst_n_sync)
       |(phyupd_open_q & dfi_phyupd_req & ~dfi_phyupd_ack));
 
-  // The active count moves one cycle after the correction.
+  // The driver reports the corrections of a cycle two cycles later.
   c_sbe_in_window :
   cover property (@(posedge clk) disable iff (!rst_n_sync)
-      (drv_regs_sbe_count > sbe_count_q) && (|win_open_q));
+      (drv_regs_sbe_count != '0) && (|win_open_q2));
 
   // ---------------------------------------------------------------------
   // FREQUENCY CHANGE AND SAFE-STATE CAUSES
@@ -681,6 +685,86 @@ module mrw_cover_tables_chk (
 
 endmodule
 
+// =====================================================================
+// SHADOW SCRUBBER
+// =====================================================================
+module mrw_cover_store_chk
+  import mrw_pkg::*;
+#(
+    parameter int unsigned NUM_CH = 2
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              regs_store_req,
+    input logic              regs_store_we,
+    input logic [  CH_W-1:0] regs_store_ch,
+    input logic [ FSP_W-1:0] regs_store_fsp,
+    input logic [SLOT_W-1:0] regs_store_slot,
+    input logic              store_regs_ack,
+    input logic [NUM_CH-1:0] bank_scrub_wb,   // corrected word written back
+    input logic [ FSP_W-1:0] scrub_fsp,
+    input logic [SLOT_W-1:0] scrub_slot
+);
+
+  localparam int unsigned BEFORE = 8;  // cycles from an APB write to the write-back
+  localparam int unsigned AFTER = 6;  // cycles from the write-back to an APB write
+
+  typedef struct packed {
+    logic              valid;
+    logic [CH_W-1:0]   ch;
+    logic [FSP_W-1:0]  fsp;
+    logic [SLOT_W-1:0] slot;
+    logic [3:0]        age;
+  } word_event_t;
+
+  logic        apb_write;
+  logic        write_back;
+  int          wb_ch;
+  word_event_t apb_q;
+  word_event_t wb_q;
+
+  assign apb_write = regs_store_req && regs_store_we && store_regs_ack;
+
+  always_comb begin
+    wb_ch = 0;
+    for (int ch = NUM_CH - 1; ch >= 0; ch--) begin
+      if (bank_scrub_wb[ch]) begin
+        wb_ch = ch;
+      end
+    end
+  end
+
+  assign write_back = bank_scrub_wb != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_q <= '0;
+      wb_q  <= '0;
+    end else begin
+      if (apb_write) begin
+        apb_q <= '{valid: 1'b1, ch: regs_store_ch, fsp: regs_store_fsp, slot: regs_store_slot,
+                   age: 4'd0};
+      end else if (apb_q.valid && apb_q.age != 4'hf) begin
+        apb_q.age <= apb_q.age + 4'd1;
+      end
+      if (write_back) begin
+        wb_q <= '{valid: 1'b1, ch: CH_W'(wb_ch), fsp: scrub_fsp, slot: scrub_slot, age: 4'd0};
+      end else if (wb_q.valid && wb_q.age != 4'hf) begin
+        wb_q.age <= wb_q.age + 4'd1;
+      end
+    end
+  end
+
+  // An APB write to the same word shortly before or after a scrub correction
+  c_shadow_scrub_apb_race :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (write_back && apb_q.valid && int'(apb_q.age) < int'(BEFORE) &&
+       int'(apb_q.ch) == wb_ch && apb_q.fsp == scrub_fsp && apb_q.slot == scrub_slot) ||
+      (apb_write && wb_q.valid && int'(wb_q.age) < int'(AFTER) && wb_q.ch == regs_store_ch &&
+       wb_q.fsp == regs_store_fsp && wb_q.slot == regs_store_slot));
+
+endmodule
+
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on DECLFILENAME */
 /* verilator lint_on SYNCASYNCNET */
@@ -798,4 +882,20 @@ bind mrw_cfg_tables mrw_cover_tables_chk u_cover_tables_chk (
     .scrub_valid  (scrub_s2_valid_q),
     .scrub_single (scrub_s2_single_q),
     .scrub_dropped(scrub_s2_drop_q || touched[2])
+);
+
+bind mrw_trim_store mrw_cover_store_chk #(
+    .NUM_CH(NUM_CH)
+) u_cover_store_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .regs_store_req (regs_store_req),
+    .regs_store_we  (regs_store_we),
+    .regs_store_ch  (regs_store_ch),
+    .regs_store_fsp (regs_store_fsp),
+    .regs_store_slot(regs_store_slot),
+    .store_regs_ack (store_regs_ack),
+    .bank_scrub_wb  (bank_scrub_wb),
+    .scrub_fsp      (scrub_rd_fsp_q),
+    .scrub_slot     (scrub_rd_slot_q)
 );
