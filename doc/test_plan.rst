@@ -719,15 +719,27 @@ Label                         What it shows                                  Tes
 ``c_cause_mrt``               safe-state entry with cause 5                  none (waived)
 ``c_drift_step_clamped``      a write step of 4 taps from a read whose       ``track_large_drift``
                               offset error was larger
-``c_gate_step_phyupd``        a gate step lands in a phyupd window that the  ``track_gate_burst``
-                              gate request raised
-``c_late_beat_in_drain``      a response beat on a channel draining after a  none (waived)
+``c_gate_step_phyupd``        a gate step lands in a phyupd window that the  ``gate_phyupd``,
+                              gate request raised                            ``track_gate_burst``
+``c_late_beat_in_drain``      a response beat on a channel draining after a  ``rsp_late``
                               give-up
 ``c_shadow_scrub_apb_race``   an APB write to a shadow word within 8 cycles  ``scrub_race``
                               before or 6 after its scrub correction
 ``c_table_scrub_apb_race``    a table-scrub correction dropped after an APB  none (waived)
                               table write
 ============================= ============================================== ==========================
+
+The simulator reports no cover hits of its own, so we checked the points on
+a copy of the file whose covers print a line when they match, over 37 test
+lines of the table above. Every point but the four waived ones was seen hit.
+Five of them were seen only in runs that fail on this tree for reasons
+outside the checkers (the closing pass against the job model, and a phyupd
+request with ``CTRL.TRACK_EN`` clear): ``c_osc_centred``, ``c_phyupd_cut``,
+``c_sbe_in_window``, ``c_drift_step_clamped`` and ``c_gate_step_phyupd``.
+``c_late_beat_in_drain`` was seen only in ``rsp_late``, and
+``c_gate_step_phyupd`` also in ``gate_phyupd``, both run from test lists
+that this tree does not hold yet. ``make coverage`` has not counted the
+points yet.
 
 Other checks
 ------------

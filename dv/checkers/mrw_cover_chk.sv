@@ -120,7 +120,7 @@ module mrw_cover_top_chk
     end
   end
 
-  // The MRW that follows a mode-entry read names the channel, so the read is
+  // The MRW that follows an MR-table read names the channel, so the read is
   // credited to the channel of the next command offered.
   always_ff @(posedge clk or negedge rst_n_sync) begin
     if (!rst_n_sync) begin
