@@ -731,7 +731,7 @@ Label                         What it shows                                  Tes
 
 The simulator reports no cover hits of its own, so we checked the points on
 a copy of the file whose covers print a line when they match, over 37 test
-lines of the table above. Every point but the four waived ones was seen hit.
+lines. Every point but the four waived ones was seen hit.
 Five of them were seen only in runs that fail on this tree for reasons
 outside the checkers (the closing pass against the job model, and a phyupd
 request with ``CTRL.TRACK_EN`` clear): ``c_osc_centred``, ``c_phyupd_cut``,
