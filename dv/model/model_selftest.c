@@ -1167,6 +1167,18 @@ static void test_job_osc(void)
             index = i;
     expect_event("closing base after wr", index + 8, EV_TRIM, 0, 24, 0x83DE);
     expect_int("closing step", events[event_count - 2].ev[1], 8);
+
+    /* Step limit in the OSC_START part: channel min(n, NUM_CH - 1) goes back to the
+       defaults (GATE 0x0400, WR_DQ 16, OSC_BASE 0) and reports timeout 1 with that channel */
+    expect_int("limit channel", mrw_model_job_limit_osc_start(1), 0);
+    expect_int("limit gate", mrw_model_job_word(0, 17), 0x0400);
+    expect_int("limit wr", mrw_model_job_word(0, 8), 16);
+    expect_int("limit base", mrw_model_job_word(0, 24), 0);
+    expect_int("limit status", mrw_model_job_train_status() & 0x7F00, 0x0100);
+    mrw_model_build(2, 1, 64, 2);
+    expect_int("limit in the wait", mrw_model_job_limit_osc_start(2), 1);
+    expect_int("limit channel 1", mrw_model_job_train_status() & 0x7F00, 0x0300);
+    expect_int("limit none taken", mrw_model_job_limit_osc_start(0), 0);
 }
 
 
@@ -1586,6 +1598,21 @@ static void test_track(void)
     expect_int("counted after the settle", mrw_model_track_vote(0, 1), 1);
     mrw_model_track_gate_cycle(166, 0, 0, 0x2);
     expect_int("stopped loop holds no vote", mrw_model_track_vote(0, 1), 0);
+
+    /* gate steps during a job: lane 1 of channel 0 (bit 1) and lane 0 of channel 1 (bit 2)
+       reach +8 in cycle 19 and are pending from 20 */
+    mrw_model_track_stop(1, 1);
+    for (t = 12; t < 20; t++)
+        mrw_model_track_gate_cycle(t, 1, 0, 0x6);
+    expect_int("job step not yet pending", mrw_model_track_job_pick(19, 3, 0, 0, 0, 0), -1);
+    expect_int("job step lowest channel", mrw_model_track_job_pick(20, 3, 0, 0, 0, 0), 1);
+    expect_int("job offer in a", mrw_model_track_job_pick(20, 3, 1, 0, 0, 0), 2);
+    expect_int("job offer in a + 1", mrw_model_track_job_pick(20, 3, 0, 1, 0, 0), 2);
+    expect_int("job owed in a - 1", mrw_model_track_job_pick(20, 3, 0, 0, 1, 0), 2);
+    expect_int("job owed in a", mrw_model_track_job_pick(20, 3, 0, 0, 0, 1), 2);
+    expect_int("job other channel out", mrw_model_track_job_pick(20, 3, 2, 2, 2, 2), 1);
+    expect_int("job both held", mrw_model_track_job_pick(20, 3, 1, 2, 0, 0), -1);
+    expect_int("job not handed over", mrw_model_track_job_pick(20, 2, 0, 0, 0, 0), 2);
     mrw_model_build(2, 2, 64, 4);
 }
 

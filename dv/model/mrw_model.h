@@ -119,6 +119,7 @@ int mrw_model_job_handed(void);
 int mrw_model_job_gate_step(int ch, int lane, int step);
 int mrw_model_job_sp_valid(void);
 int mrw_model_job_train_status(void);
+int mrw_model_job_limit_osc_start(int taken);
 
 /* CHANNEL GEOMETRY AND TRUE CENTRES */
 void mrw_model_chan_reset(void);
@@ -173,6 +174,8 @@ enum {
 int mrw_model_track_gate_request(int ch, long long cycle, int running, int busy, int open, int ack,
                                  int measuring, int wait, int resp);
 int mrw_model_track_gate_waiting(int ch, long long cycle);
+int mrw_model_track_job_pick(long long cycle, int running, int offer_now, int offer_next,
+                             int owed_before, int owed_now);
 
 /* GATE STEP */
 int mrw_model_gate_probe_writes(int lanes, int uniform, int mask, const int *pos, int *slot,

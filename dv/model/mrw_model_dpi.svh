@@ -73,6 +73,8 @@ import "DPI-C" function int mrw_model_job_sp_valid();
 import "DPI-C" function int mrw_model_job_train_status();
 import "DPI-C" function int mrw_model_job_handed();
 import "DPI-C" function int mrw_model_job_gate_step(input int ch, input int lane, input int step);
+// Step limit in the OSC_START part of the closing pass; returns the reported channel
+import "DPI-C" function int mrw_model_job_limit_osc_start(input int taken);
 
 // CHANNEL GEOMETRY AND TRUE CENTRES
 import "DPI-C" function void mrw_model_chan_reset();
@@ -143,6 +145,10 @@ import "DPI-C" function int mrw_model_track_gate_request(input int ch, input lon
                                                          input int measuring, input int gate_wait,
                                                          input int resp);
 import "DPI-C" function int mrw_model_track_gate_waiting(input int ch, input longint cycle);
+// Gate step of a handed-over channel applied in a cycle of the job, lane index or -1
+import "DPI-C" function int mrw_model_track_job_pick(input longint cycle, input int running,
+                                                     input int offer_now, input int offer_next,
+                                                     input int owed_before, input int owed_now);
 
 // GATE STEP
 import "DPI-C" function int mrw_model_gate_probe_writes(input int lanes, input int uniform,

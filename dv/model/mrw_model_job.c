@@ -57,6 +57,8 @@ typedef struct {
     int word[MAX_CH][MAX_SLOTS];
     int step_err;
     int handed; /* channels handed to gate tracking, one bit each */
+    int timeout;    /* stopped by the step limit */
+    int timeout_ch; /* channel TRAIN_STATUS reports for the stop */
     int pending_gap;
     int trace; /* MRW_MODEL_TRACE set in the environment: every event on stderr */
     int events;
@@ -691,4 +693,26 @@ int mrw_model_job_sp_valid(void)
     return job.finished && job.routine == ROUTINE_TRAINING ? 1 << job.fsp : 0;
 }
 
-int mrw_model_job_train_status(void) { return (job.step_err & 0xFF) | ((job.fsp & 0x7) << 12); }
+int mrw_model_job_train_status(void)
+{
+    return (job.step_err & 0xFF) | (job.timeout << 8) | ((job.timeout_ch & 0x3) << 9) |
+           ((job.fsp & 0x7) << 12);
+}
+
+/* A step limit in the OSC_START commands of the closing pass or in their wait, with taken
+   OSC_STARTs of the pass before the cycle ahead of the stop. The reported channel gets its
+   defaults and every other channel keeps its words. Returns the channel. */
+int mrw_model_job_limit_osc_start(int taken)
+{
+    int ch = taken < mrw_build.num_ch - 1 ? taken : mrw_build.num_ch - 1;
+    int slot;
+    if (ch < 0)
+        ch = 0;
+    for (slot = 0; slot < MAX_SLOTS; slot++) {
+        int kind = mrw_slot_kind(slot);
+        job.word[ch][slot] = kind == KIND_NONE ? 0 : job.dflt[kind];
+    }
+    job.timeout = 1;
+    job.timeout_ch = ch;
+    return ch;
+}

@@ -370,3 +370,29 @@ int mrw_model_track_gate_request(int ch, long long cycle, int running, int busy,
 }
 
 int mrw_model_track_gate_waiting(int ch, long long cycle) { return gate_waiting(&track.ch[ch], cycle); }
+
+/* ------------------------------------------------------------------ */
+/* GATE STEPS DURING A JOB                                            */
+/* ------------------------------------------------------------------ */
+
+/*
+ * The lane whose gate step is applied in cycle a of a job, channel-major, or -1. running has
+ * a bit per handed-over channel whose loop runs while the job runs; the masks give, per
+ * channel, a command on offer in a and in a + 1 and a response owed in a - 1 and in a.
+ */
+int mrw_model_track_job_pick(long long cycle, int running, int offer_now, int offer_next,
+                             int owed_before, int owed_now)
+{
+    int quiet = running & ~(offer_now | offer_next | owed_before | owed_now);
+    int ch;
+    int lane;
+    for (ch = 0; ch < mrw_build.num_ch; ch++) {
+        const track_channel_t *c = &track.ch[ch];
+        if (!((quiet >> ch) & 1))
+            continue;
+        for (lane = 0; lane < mrw_build.lanes; lane++)
+            if (c->gate_step[lane] != 0 && c->gate_since[lane] <= cycle)
+                return ch * mrw_build.lanes + lane;
+    }
+    return -1;
+}
