@@ -1167,6 +1167,7 @@ module mrw_tb
   `include "mrw_tb_track.svh"
   `include "mrw_tb_range.svh"
   `include "mrw_tb_mut.svh"
+  `include "mrw_tb_gate_job.svh"
 
   // ---------------------------------------------------------------------
   // TEST CONTROL
@@ -1283,6 +1284,7 @@ module mrw_tb
         if (!ran) track_tests(test_name, ran);
         if (!ran) range_tests(test_name, ran);
         if (!ran) mut_tests(test_name, ran);
+        if (!ran) gate_job_tests(test_name, ran);
         if (!ran) fail($sformatf("unknown test %s", test_name));
       end
     endcase

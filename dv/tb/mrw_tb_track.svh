@@ -404,7 +404,7 @@
         for (int g = 0; g < 2; g++)
           if (tk_key(c, l, g == 0) < tk_key(ch, lane, gate) &&
               ((tk_open_hist[2][c] && (g == 0 ? tk_gate_run_hist[2] : tk_wr_run_hist[2])) ||
-               (g == 0 && tk_job_qual_hist[2][c])) &&
+               (g == 0 && tk_job_qual_hist[2][c] && gj_quiet(c, at))) &&
               tk_sure_pending(c, l, g == 0, at))
             fail($sformatf("%s before the pending %s step of ch %0d lane %0d", what,
                            g == 0 ? "gate" : "write", c, l));
