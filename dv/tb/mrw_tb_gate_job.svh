@@ -231,7 +231,7 @@
   endtask
 
   // Lane 0 of ch is brought to a vote of seven after its hand-over and to eight in the cycle
-  // after its OSC_START is first offered; the last lane goes the other way, on its OSC_LSB read
+  // after its OSC_START is first offered. The last lane goes the other way on its OSC_LSB read.
   task automatic gj_votes(int ch);
     gj_wait_handed(ch);
     corner_drive_on = 1;
@@ -540,6 +540,12 @@
   task automatic gate_job_tests(input string name, output bit ran);
     ran = name inside {"gate_job_hold", "train_limit_osc_wait", "gate_job_disabled"};
     if (!ran) return;
+
+    // The stimulus times itself from the re-centre of a channel other than the last
+    if (NUM_CH < 2) begin
+      fail($sformatf("%s needs NUM_CH 2 or more", name));
+      return;
+    end
     corner_running = 1;
     case (name)
       "gate_job_hold":        gj_hold();
