@@ -191,17 +191,17 @@ or says that none does yet.
      - medium
      - A handed-over channel's gate step is applied during the job in the cycle it becomes pending, so with its MRR of OSC_MSB taken at s-3 and the beats at s+4 and s+5, a vote reaching +8 at s moves the gate at s+3, in the middle of the burst, and the corrupted count becomes the new baseline.
      - During a job a step of a handed-over channel is applied in cycle a only if no command of the channel is on offer in a or a+1 and the channel owes no response in a-1 or a, so the gate never moves while a response is owed. The sequencer flags its own command of the channel, from the load to the last response beat, and the tracker holds that channel's steps.
-     - The DFI checker asserts the rule from the port in every top-level run (``a_job_gate_step_quiet``, ``a_job_gate_step_no_offer_next``). No line is known to step a gate next to a command during the job, but a deliberate test bug in a scratch copy, steps applied only while a command is out, trips the checker in ``drift_residual`` seed 1. Pending: ``gate_job_hold`` (gate votes driven to ±8 around every OSC_START and MRR of the overlapped correction, every step in the first allowed cycle).
+     - The DFI checker asserts the rule from the port in every top-level run (``a_job_gate_step_quiet``, ``a_job_gate_step_no_offer_next``). No line is known to step a gate next to a command during the job, but a deliberate test bug in a scratch copy, steps applied only while a command is out, trips the checker in ``drift_residual`` seed 1. ``gate_job_hold`` drives gate votes to ±8 as each OSC_START and OSC_LSB read of the overlapped correction is offered and finds every step in its first allowed cycle (seeds 1 and 2, and NUM_CH 4).
    * - DR-32
      - medium
      - With STEP_LIMIT 600, OSC_RUNTIME 512 and ready low for 100 cycles before each OSC_START at NUM_CH 2, the limit hits in the oscillator wait with no command on offer, so the reported channel and the reloaded defaults are undefined. A limit with an OSC_START on offer could be read as owing it a stale response.
      - A limit in cycle t of the OSC_START commands and their wait reports channel min(n, NUM_CH-1), n being the OSC_START commands taken before t-1, and only that channel's defaults are loaded. Only a command with response beats is owed a stale response. The RTL and the response filter already did both.
-     - pending: ``train_limit_osc_wait`` (the case above, TRAIN_STATUS channel 1 and the defaults of channel 1 only, then the limit with the OSC_START of channel 0 on offer, no drain and no give-up)
+     - ``train_limit_osc_wait`` (the case above, TRAIN_STATUS channel 1 and the defaults of channel 1 only, then the limit with the OSC_START of channel 0 on offer, no drain and no give-up), passed
    * - DR-33
      - medium
      - The specification can be read either way on whether handed-over gate tracking needs ``CTRL.GATE_TRACK_EN``. At reset values eight late samples on lane 0 of channel 0 during the closing pass move its GATE by one tap in one reading and nothing in the other.
      - The hand-over does not enable the loop. It runs only while ``GATE_TRACK_EN`` is 1, as the RTL already did, so the case above moves nothing.
-     - pending: ``gate_job_disabled`` (the case above, GATE and GATE_OFS words unchanged at ``dfi_init_complete``)
+     - ``gate_job_disabled`` (the case above, GATE and GATE_OFS words unchanged at ``dfi_init_complete`` and in shadow, then +1 tap with ``GATE_TRACK_EN`` at 1), passed
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free

@@ -250,7 +250,9 @@ also fails a window closed for ``max(TPHYUPD_RESP, 1) + 2`` cycles during a
 conversion, which the specification lets end with or without steps.
 A job stopped by a step limit after a hand-over loads the defaults of the
 timed-out channel, which the scoreboard would take for a gate step of a
-handed-over channel, and no test stops a job there. A hand-over is followed
+handed-over channel. The scoreboard does not see the stop, so
+``train_limit_osc_wait``, the only test that stops a job there, runs with
+``GATE_TRACK_EN`` at 0 and ends the hand-overs itself. A hand-over is followed
 only in scored jobs, because the job scoreboard reports it.
 ``drift_boot_flag`` runs unscored jobs, so there only the rules are checked
 (a write operation moves all eight words by one step of 1 to 4 taps, gate
@@ -346,6 +348,90 @@ plausibility window taken as ``>=`` failed ``track_window_edge``, and
 ``desired`` without its rounding failed ``track_window_edge`` and
 ``track_drift_run`` but passed ``track_k_runtime``, whose steps are all
 limited to 4 taps.
+
+Gate steps during a job
+-----------------------
+
+These tests drive gate samples through the closing pass and score the
+training job as the drift tests do. In ``gate_job_hold`` a second check
+follows every cycle of the job. It keeps, per channel, whether a command is
+on offer and whether a response is owed at the start of the cycle (counted
+from the port), and asks the model for the lane whose gate step is applied
+in cycle ``a``. That is the first pending step, by channel and then lane,
+of a handed-over channel whose loop runs while the job runs and that has no
+command on offer in ``a`` or ``a + 1`` and no response owed in ``a - 1`` or
+``a``. The gate words of handed-over channels on the trim bus two cycles
+later must show exactly that step, or none. The priority check of the
+tracking scoreboard applies the same hold. The job ends three cycles after
+the OSC_BASE write of the last channel's correction. Once
+``dfi_init_complete`` rises the test writes ``CTRL`` to 0, so a step left
+pending is dropped before its gate request could rise.
+
+In ``train_limit_osc_wait`` the model takes the number of OSC_STARTs taken
+before the stop and gives the reported channel, ``min(n, NUM_CH - 1)``,
+whose words it reloads with the set point's defaults. The stop cycle is
+known only to within the cycles between the hand-over and the first
+OSC_START offer, so the test fails its own stimulus if an OSC_START is taken
+within that range of the stop. The lower ``STEP_LIMIT`` is written during
+the job, because every earlier step takes longer than 600 cycles. The
+specification lets a job see either value of a configuration write made
+during it, so a block that kept the old limit would fail this test without
+breaking a rule. The tracking scoreboard does not see the stop, and absence
+of a drain or give-up is shown only by the handshake ending before a
+give-up could start and by ``RSP_ERR`` staying clear.
+
+===================== ============================================================
+Test                  What it shows
+===================== ============================================================
+gate_job_hold         With ``GATE_TRACK_EN`` at 1, lane 0 of each channel brought
+                      to a vote of 7 after its hand-over and to 8 in the cycle
+                      after its OSC_START is first offered, each OSC_START held
+                      on offer for 24 cycles, and the last lane brought to -8 as
+                      its OSC_LSB read is offered, so every step becomes pending
+                      while a command or response of its channel is out. Every
+                      cycle of the job against the model as above (a step in a
+                      held cycle, a step not applied in its first allowed cycle
+                      and a step of the wrong lane all fail), then every word,
+                      SP_VALID and TRAIN_STATUS against the job model. The test
+                      fails its stimulus when fewer than ``NUM_CH`` steps land
+                      or no cycle holds a step back. Also at NUM_CH 4 and
+                      LANES_PER_CH 4.
+train_limit_osc_wait  The case of the design review at NUM_CH 2: OSC_RUNTIME 512,
+                      ``STEP_LIMIT`` lowered to 600 at the first OSC_START offer
+                      of the closing pass, and each OSC_START held on offer for
+                      100 cycles, so the limit falls in the wait after both were
+                      taken. ``TRAIN_STATUS`` (timeout, channel 1, set point,
+                      step bits), every word on the trim bus and in the active
+                      window (channel 1 at its defaults, channel 0 as trained),
+                      ``SP_VALID`` clear, ``TRAIN_ERR`` set, no ``RSP_ERR``, the
+                      recovery MRWs, and the handshake done before a give-up
+                      could start. Then set point 1 with the OSC_START of
+                      channel 0 held for 700 cycles, so the limit falls with it
+                      on offer: channel 0 reported and reloaded, the OSC_START
+                      taken after the stop and followed by the recovery MRWs,
+                      with the same checks.
+gate_job_disabled     Eight late samples on lane 0 of channel 0 during the
+                      re-centre of channel 1. With ``GATE_TRACK_EN`` at 0 (set
+                      point 0) no gate step, and GATE and GATE_OFS in the active
+                      and shadow windows equal to the job model's re-centred
+                      words with GATE_OFS 0. With it at 1 (set point 1) one step
+                      of +1 tap during the job, GATE_OFS 1 in both windows.
+===================== ============================================================
+
+In the simulator, ``make test`` with the NUM_CH 2 lines above and the
+``drift_residual``, ``train_time`` and ``gate_phyupd`` lines of seed 1
+passed six of the seven, ``model_selftest`` passed, and ``make test`` with
+the gate job list alone passed all five lines. Both
+``gate_job_hold`` lines at NUM_CH 2 kept a step back in about 90 cycles of
+the job and applied four steps, each in its first allowed cycle, and the
+NUM_CH 4 line applied eight steps after 209 held cycles. ``drift_residual``
+seed 1 failed with a write DQ residual of 4.0 taps (above 3) on channel 0,
+14,166 cycles after ``dfi_init_complete``, and failed in the same way on a
+copy of the tree from before these tests and model changes. Verilator was
+not run. As a check of the new check we ran ``gate_job_hold`` seed 1 on a
+copy of the model whose hold ignores the offer in ``a + 1`` and the owed
+response in ``a - 1``. It failed on both oscillator reads, each step
+expected one cycle before the block applied it.
 
 Eye search unit
 ---------------
