@@ -1379,7 +1379,7 @@ static void test_rsp(void)
     mrw_model_rsp_command(2, 1, 0, 0);
     expect_int("owed", mrw_model_rsp_owed(0), 2);
     expect_int("beat 0", mrw_model_rsp_beat(3, 0, 0), 0);
-    mrw_model_rsp_stop(5);
+    mrw_model_rsp_stop(5, 0);
     expect_int("stale", mrw_model_rsp_stale(0), 2);
     expect_int("beat 1 stale", mrw_model_rsp_beat(6, 0, 1), 1);
     expect_int("no give-up at t + 9", mrw_model_rsp_check(14), 0);
@@ -1448,6 +1448,84 @@ static void test_rsp(void)
     expect_int("resync drains channel 0", mrw_model_rsp_draining(0), 1);
     expect_int("resync beat", mrw_model_rsp_beat(9, 1, 1), 3);
     expect_int("resync drain end", (int)mrw_model_rsp_drain_end(), 19);
+
+    /*
+     * Safe-state entry in cycle 4 with a CBT_PAT of channel 0 on offer and ready low. The
+     * MRR owed on channel 1 turns stale as usual. The CBT_PAT stays owed a stale response
+     * through a resynchronising drain from 20 (end 30) and the filter reset in 33, so its
+     * take in 40, in the next job, counts it stale and its beat in 45 is consumed. The
+     * MRR taken after it is owed to the engines again.
+     */
+    mrw_model_rsp_reset(10);
+    mrw_model_rsp_command(2, 1, 1, 0);
+    mrw_model_rsp_stop(4, 1);
+    expect_int("held stale mrr", mrw_model_rsp_stale(1), 1);
+    expect_int("held flag", mrw_model_rsp_left_offer(), 1);
+    expect_int("held mrr beat", mrw_model_rsp_beat(6, 1, 1), 1);
+    expect_int("held no give-up", mrw_model_rsp_check(14), 0);
+    mrw_model_rsp_drain_all(20);
+    expect_int("held drain end", (int)mrw_model_rsp_drain_end(), 30);
+    expect_int("held drain over", mrw_model_rsp_check(31), 0);
+    mrw_model_rsp_clear();
+    expect_int("held flag after the clear", mrw_model_rsp_left_offer(), 1);
+    mrw_model_rsp_command(40, 0, 6, 0);
+    expect_int("held take stale", mrw_model_rsp_stale(0), 1);
+    expect_int("held take not owed", mrw_model_rsp_owed(0), 0);
+    expect_int("held flag taken", mrw_model_rsp_left_offer(), 0);
+    expect_int("held beat", mrw_model_rsp_beat(45, 0, 1), 1);
+    mrw_model_rsp_command(50, 0, 1, 0);
+    expect_int("after the held take", mrw_model_rsp_owed(0), 1);
+    expect_int("after the held beat", mrw_model_rsp_beat(52, 0, 1), 0);
+
+    /* A held command taken during a drain is not counted and ends the flag */
+    mrw_model_rsp_reset(10);
+    mrw_model_rsp_stop(3, 1);
+    mrw_model_rsp_drain_all(4);
+    mrw_model_rsp_command(6, 0, 1, 0);
+    expect_int("held take in drain", mrw_model_rsp_stale(0) + mrw_model_rsp_owed(0), 0);
+    expect_int("held flag after drain take", mrw_model_rsp_left_offer(), 0);
+    expect_int("held take extends", (int)mrw_model_rsp_drain_end(), 16);
+
+    /*
+     * Drain bound at NUM_CH 2: 40 cycles of traffic after the entry extend the drain.
+     * Give-up at g = 11; the beat in 11 is the entry cycle and is not counted, the beat and
+     * command of 12 count once, and the beats of 13 to 51 make 40, so the drain ends in 61
+     * however many beats follow. Channel 1 turns stale in 50 and is given up in 60, a new
+     * entry, after which the beat of 61 extends the drain to 71 again.
+     */
+    mrw_model_rsp_reset(10);
+    mrw_model_rsp_command(1, 0, 1, 1);
+    expect_int("bound give-up", mrw_model_rsp_check(11), 1);
+    expect_int("bound entry beat", mrw_model_rsp_beat(11, 0, 1), 3);
+    expect_int("bound entry end", (int)mrw_model_rsp_drain_end(), 21);
+    mrw_model_rsp_command(12, 0, 1, 0);
+    expect_int("bound beat 12", mrw_model_rsp_beat(12, 0, 1), 3);
+    expect_int("bound end after 12", (int)mrw_model_rsp_drain_end(), 22);
+    {
+        int c;
+        int checks = 0;
+        int judged = 0;
+        for (c = 13; c < 60; c++) {
+            checks += mrw_model_rsp_check(c);
+            if (c == 50)
+                mrw_model_rsp_command(50, 1, 1, 1);
+            judged += mrw_model_rsp_beat(c, 0, 1) == 3;
+            if (c == 51)
+                expect_int("bound end at the cap", (int)mrw_model_rsp_drain_end(), 61);
+        }
+        expect_int("bound no give-up before 60", checks, 0);
+        expect_int("bound beats drained", judged, 47);
+    }
+    expect_int("bound end past the cap", (int)mrw_model_rsp_drain_end(), 61);
+    expect_int("bound re-entry", mrw_model_rsp_check(60), 2);
+    expect_int("bound re-entry beat", mrw_model_rsp_beat(60, 0, 1), 3);
+    expect_int("bound re-entry end", (int)mrw_model_rsp_drain_end(), 70);
+    expect_int("bound counted again", mrw_model_rsp_beat(61, 0, 1), 3);
+    expect_int("bound end after re-entry", (int)mrw_model_rsp_drain_end(), 71);
+    expect_int("bound still draining", mrw_model_rsp_check(71), 0);
+    expect_int("bound draining in 71", mrw_model_rsp_draining(0), 1);
+    expect_int("bound over", mrw_model_rsp_check(72), 0);
+    expect_int("bound left", mrw_model_rsp_draining(0) + mrw_model_rsp_draining(1), 0);
 
     /* STEP_LIMIT 0 acts as 1 */
     mrw_model_rsp_reset(0);

@@ -187,7 +187,7 @@ enum { MRW_RSP_ENGINE = 0, MRW_RSP_STALE = 1, MRW_RSP_DROPPED = 2, MRW_RSP_DRAIN
 void mrw_model_rsp_reset(int step_limit);
 void mrw_model_rsp_limit(int step_limit);
 int mrw_model_rsp_check(long long cycle);
-void mrw_model_rsp_stop(long long cycle);
+void mrw_model_rsp_stop(long long cycle, int offer_left);
 void mrw_model_rsp_command(long long cycle, int ch, int op, int stale_now);
 int mrw_model_rsp_beat(long long cycle, int ch, int last);
 int mrw_model_rsp_owed(int ch);
@@ -197,6 +197,7 @@ long long mrw_model_rsp_drain_end(void);
 void mrw_model_rsp_drain_all(long long cycle);
 void mrw_model_rsp_clear(void);
 int mrw_model_rsp_err(void);
+int mrw_model_rsp_left_offer(void);
 
 /* SELFTEST */
 int mrw_model_selftest(void);

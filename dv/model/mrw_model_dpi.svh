@@ -97,7 +97,7 @@ import "DPI-C" function int mrw_model_delta_word(input int word, input int step,
 import "DPI-C" function void mrw_model_rsp_reset(input int step_limit);
 import "DPI-C" function void mrw_model_rsp_limit(input int step_limit);
 import "DPI-C" function int mrw_model_rsp_check(input longint cycle);
-import "DPI-C" function void mrw_model_rsp_stop(input longint cycle);
+import "DPI-C" function void mrw_model_rsp_stop(input longint cycle, input int offer_left);
 import "DPI-C" function void mrw_model_rsp_command(input longint cycle, input int ch, input int op,
                                                    input int stale_now);
 import "DPI-C" function int mrw_model_rsp_beat(input longint cycle, input int ch, input int last);
@@ -108,6 +108,7 @@ import "DPI-C" function longint mrw_model_rsp_drain_end();
 import "DPI-C" function void mrw_model_rsp_drain_all(input longint cycle);
 import "DPI-C" function void mrw_model_rsp_clear();
 import "DPI-C" function int mrw_model_rsp_err();
+import "DPI-C" function int mrw_model_rsp_left_offer();
 
 // DRIFT AND GATE TRACKING
 // info[]: 0 count, 1 baseline, 2 E(n), 3 E(b), 4 desired, 5 rejected.

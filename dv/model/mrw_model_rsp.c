@@ -16,6 +16,10 @@ typedef struct {
     long long last_stale;  /* cycle a response last turned stale */
     long long drain_event; /* e: last give-up, beat or command of a draining channel */
     int drain_limit;       /* STEP_LIMIT in cycle e */
+    long long drain_entry; /* last cycle a channel entered the drain */
+    long long drain_count_at; /* last cycle counted towards the drain bound */
+    int drain_events;      /* cycles since the last entry that extended the drain */
+    int left_offer;        /* a stop left a command on offer, stale when it is taken */
     int rsp_err;
 } mrw_rsp_t;
 
@@ -41,6 +45,33 @@ static void drain_event(long long cycle)
     rsp.drain_limit = rsp.step_limit;
 }
 
+/*
+ * A beat or take of a draining channel. The entry cycle itself is e anyway and is not
+ * counted; after it only the first 20 * NUM_CH cycles with such traffic extend the drain.
+ */
+static void drain_traffic(long long cycle)
+{
+    if (cycle == rsp.drain_entry) {
+        drain_event(cycle);
+        return;
+    }
+    if (cycle == rsp.drain_count_at)
+        return;
+    if (rsp.drain_events >= 20 * mrw_build.num_ch)
+        return;
+    rsp.drain_events++;
+    rsp.drain_count_at = cycle;
+    drain_event(cycle);
+}
+
+static void drain_start(long long cycle)
+{
+    rsp.drain_entry = cycle;
+    rsp.drain_count_at = -1;
+    rsp.drain_events = 0;
+    drain_event(cycle);
+}
+
 static void drain_enter(int ch)
 {
     rsp.drain[ch] = 1;
@@ -55,6 +86,8 @@ void mrw_model_rsp_reset(int step_limit)
     memset(&rsp, 0, sizeof(rsp));
     rsp.step_limit = step_limit < 1 ? 1 : step_limit;
     rsp.drain_limit = rsp.step_limit;
+    rsp.drain_entry = -1;
+    rsp.drain_count_at = -1;
     for (ch = 0; ch < MAX_CH; ch++)
         rsp.in_flight[ch] = -1;
 }
@@ -67,16 +100,18 @@ void mrw_model_rsp_limit(int step_limit)
 
 /*
  * Drain end and give-up in this cycle: returns the lowest channel given up plus one, or 0.
- * Draining channels leave together after cycle e + L, and a give-up starts a drain of every
+ * Draining channels leave together after cycle e + SL, and a give-up starts a drain of every
  * channel that still had a stale response.
  */
 int mrw_model_rsp_check(long long cycle)
 {
     int lowest = -1;
     int ch;
-    if (any_drain() && cycle > rsp.drain_event + rsp.drain_limit)
+    if (any_drain() && cycle > rsp.drain_event + rsp.drain_limit) {
         for (ch = 0; ch < MAX_CH; ch++)
             rsp.drain[ch] = 0;
+        rsp.drain_events = 0;
+    }
     if (cycle - rsp.last_stale < rsp.step_limit)
         return 0;
     for (ch = mrw_build.num_ch - 1; ch >= 0; ch--)
@@ -87,7 +122,7 @@ int mrw_model_rsp_check(long long cycle)
     for (ch = 0; ch < MAX_CH; ch++)
         if (rsp.stale[ch])
             drain_enter(ch);
-    drain_event(cycle);
+    drain_start(cycle);
     return lowest + 1;
 }
 
@@ -97,10 +132,13 @@ void mrw_model_rsp_drain_all(long long cycle)
     int ch;
     for (ch = 0; ch < MAX_CH; ch++)
         drain_enter(ch);
-    drain_event(cycle);
+    drain_start(cycle);
 }
 
-/* Both filter copies reset, as after the drain of a resynchronisation */
+/*
+ * Both filter copies reset, as after the drain of a resynchronisation. A command left on
+ * offer by a stop stays owed a stale response, since the reset comes only with no offer.
+ */
 void mrw_model_rsp_clear(void)
 {
     int ch;
@@ -112,8 +150,12 @@ void mrw_model_rsp_clear(void)
     }
 }
 
-/* Stop by a step limit or safe-state entry: everything owed turns stale */
-void mrw_model_rsp_stop(long long cycle)
+/*
+ * Stop by a step limit or safe-state entry: everything owed turns stale, and a command on
+ * offer that is not taken in the stop cycle is owed a stale response whenever it is taken,
+ * through a fault clear, a drain and the next job.
+ */
+void mrw_model_rsp_stop(long long cycle, int offer_left)
 {
     int ch;
     int turned = 0;
@@ -128,15 +170,24 @@ void mrw_model_rsp_stop(long long cycle)
     }
     if (turned)
         rsp.last_stale = cycle;
+    if (offer_left)
+        rsp.left_offer = 1;
 }
 
-/* A command taken; stale_now when no engine waits for its response */
+/*
+ * A command taken; stale_now when no engine waits for its response. The first take after a
+ * stop that left an offer is that offer.
+ */
 void mrw_model_rsp_command(long long cycle, int ch, int op, int stale_now)
 {
+    if (rsp.left_offer) {
+        stale_now = 1;
+        rsp.left_offer = 0;
+    }
     if (ch < 0 || ch >= MAX_CH)
         return;
     if (rsp.drain[ch]) {
-        drain_event(cycle);
+        drain_traffic(cycle);
         return;
     }
     if (!op_has_response(op))
@@ -162,7 +213,7 @@ int mrw_model_rsp_beat(long long cycle, int ch, int last)
         return MRW_RSP_DROPPED;
     }
     if (rsp.drain[ch]) {
-        drain_event(cycle);
+        drain_traffic(cycle);
         rsp.rsp_err = 1;
         return MRW_RSP_DRAINED;
     }
@@ -202,3 +253,5 @@ long long mrw_model_rsp_drain_end(void)
 }
 
 int mrw_model_rsp_err(void) { return rsp.rsp_err; }
+
+int mrw_model_rsp_left_offer(void) { return rsp.left_offer; }

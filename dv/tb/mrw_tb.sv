@@ -252,6 +252,9 @@ module mrw_tb
   bit                     traffic_stop;
   bit                     sb_abort;
   bit                     sb_done;
+  bit                     held_cmd_pending;  // a stop left this offer on the port, not yet taken
+  bit                     held_gate_skip;  // gate result of the held command still to come
+  longint                 held_cmd_taken;  // edge at which the held command was taken
   int                     apb_gap_max;
   longint                 complete_rise_cycle;
 
@@ -479,16 +482,25 @@ module mrw_tb
         offer_cycle   <= cycle;
         offer_pending <= 1'b1;
       end
+      if (dram_gate_valid) begin
+        if (held_gate_skip) held_gate_skip = 0;
+        else q_gate.push_back('{cycle: cycle, ch: dram_gate_ch, pass: dram_gate_pass});
+      end
       if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1) begin
         offer_pending <= 1'b0;
         if (!allowed_ops[cmd_req_op])
           fail($sformatf("unexpected command op %0d ch %0d", cmd_req_op, cmd_req_ch));
-        q_cmd.push_back('{cycle: cycle, offer_cycle: offer_pending ? offer_cycle : cycle,
-                        ch: cmd_req_ch, op: cmd_req_op, addr: cmd_req_mr_addr,
-                        opcode: cmd_req_mr_opcode, gate: channel_gates(cmd_req_ch)});
+        // A command a stop left on offer belongs to no job, so the scoreboards never see it
+        if (held_cmd_pending) begin
+          held_cmd_pending = 0;
+          held_cmd_taken   = cycle;
+          held_gate_skip   = cmd_req_op == CMD_GATE_PROBE;
+        end else begin
+          q_cmd.push_back('{cycle: cycle, offer_cycle: offer_pending ? offer_cycle : cycle,
+                          ch: cmd_req_ch, op: cmd_req_op, addr: cmd_req_mr_addr,
+                          opcode: cmd_req_mr_opcode, gate: channel_gates(cmd_req_ch)});
+        end
       end
-      if (dram_gate_valid)
-        q_gate.push_back('{cycle: cycle, ch: dram_gate_ch, pass: dram_gate_pass});
 
       // Handshake rules of a frequency change
       if (freq_hs && dfi_init_complete && !prev_complete && dfi_init_start)
@@ -709,6 +721,8 @@ module mrw_tb
     sb_abort = 0;
     trim_wr_allowed = 0;
     freq_hs = 0;
+    held_cmd_pending = 0;
+    held_gate_skip = 0;
     // Two synchronizer edges
     @(posedge clk);
     @(posedge clk);
@@ -751,7 +765,8 @@ module mrw_tb
     if (dfi_init_complete !== 1'b0) fail("dfi_init_complete not dropped in the cycle after start");
     repeat (hold) begin
       @(posedge clk);
-      if (cmd_req_valid !== 1'b0) fail("command offered before dfi_init_start fell");
+      if (cmd_req_valid !== 1'b0 && !held_cmd_pending)
+        fail("command offered before dfi_init_start fell");
       if (!trims_unchanged()) fail("trim bus changed before dfi_init_start fell");
       if (dut.eng_drv_trim_wr.valid === 1'b1) fail("training write before dfi_init_start fell");
       if (dfi_init_complete !== 1'b0) fail("dfi_init_complete high during the frequency change");

@@ -88,7 +88,8 @@
 
   bit     rj_on;
   bit     rj_abort_prev;
-  bit     rj_left_offer;  // command a step-limit stop left on offer, not yet taken
+  int     rj_taken;  // commands taken while judging
+  longint rj_held_taken;  // edge at which the command a stop left on offer was taken, -1 none
   bit     rj_offer_waiting;  // an offer was on the port untaken at the previous edge
   longint rj_engine_due[$];  // port edges of beats the model passes to the engines
   longint rj_drop_last;  // port edge of the latest dropped beat
@@ -98,6 +99,7 @@
   longint rj_giveup_at;  // edge at which the model gave the stale responses up last
   longint rj_stop_at;  // edge of the last stop
   int     rj_count[4];  // beats passed, stale, dropped, drained
+  int     rj_err_pulses;  // RSP_ERR pulses of filter A
   int     rj_errors;
   int     rj_last_judgement;
   longint rj_last_beat;
@@ -140,9 +142,8 @@
       stop = limit_stop || (dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1 && !rj_abort_prev);
       rj_abort_prev = dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1;
       if (stop) begin
-        mrw_model_rsp_stop(cycle);
+        mrw_model_rsp_stop(cycle, int'(cmd_req_valid === 1'b1 && cmd_req_ready !== 1'b1));
         rj_stop_at = cycle;
-        if (limit_stop && cmd_req_valid === 1'b1 && cmd_req_ready !== 1'b1) rj_left_offer = 1;
       end
 
       // Commands, none newly offered on a channel that drains or has a stale response
@@ -155,10 +156,10 @@
       rj_offer_waiting = cmd_req_valid === 1'b1 && cmd_req_ready !== 1'b1;
       if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1) begin
         bit stale_now;
-        stale_now = fault === 1'b1 || dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1 ||
-            limit_stop || rj_left_offer;
+        stale_now = fault === 1'b1 || dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1 || stop;
+        rj_taken++;
+        if (mrw_model_rsp_left_offer() != 0) rj_held_taken = cycle;
         mrw_model_rsp_command(cycle, int'(cmd_req_ch), int'(cmd_req_op), int'(stale_now));
-        rj_left_offer = 0;
       end
 
       // Beats
@@ -172,6 +173,7 @@
                           rj_engine_due[0]));
         void'(rj_engine_due.pop_front());
       end
+      if (dut.u_lockstep.u_filter_a.filt_regs_rsp_err === 1'b1) rj_err_pulses++;
       if (dut.u_lockstep.u_filter_a.filt_regs_rsp_err === 1'b1) begin
         if (rj_drop_last < 0 || cycle - rj_drop_last > 3)
           rj_fail($sformatf("RSP_ERR pulse at %0d without a beat the model drops", cycle));
@@ -199,7 +201,8 @@
   task automatic rj_start(int step_limit);
     mrw_model_rsp_reset(step_limit);
     rj_abort_prev = dut.u_lockstep.u_filter_a.safe_eng_abort === 1'b1;
-    rj_left_offer = 0;
+    rj_taken      = 0;
+    rj_held_taken = -1;
     rj_offer_waiting = cmd_req_valid === 1'b1;
     rj_engine_due.delete();
     rj_drop_last  = -1;
@@ -208,6 +211,7 @@
     rj_giveup_at  = -1;
     rj_stop_at    = -1;
     rj_count      = '{0, 0, 0, 0};
+    rj_err_pulses = 0;
     rj_on         = 1;
   endtask
 
@@ -489,6 +493,245 @@
       apb_read(REG_IRQ_STATUS, data);
       check_eq("IRQ_STATUS.RSP_ERR after the next job", longint'(data[6]), 0);
     end
+  endtask
+
+  // Safe-state entry during the gate training of set point 1 with a GATE_PROBE on offer and
+  // cmd_req_ready held low. The recovery times out behind the probe, the fault is cleared
+  // with the copies in agreement, and the port opens once the next training's engine offers
+  // its first command. The held probe is then taken first: its two beats are consumed as
+  // stale, and the training matches the model.
+  task automatic rv_rsp_held_clear();
+    int            f;
+    int            limit;
+    int            after;
+    int            probes;
+    int            info_fsp;
+    int            stale_before;
+    int            taken_before;
+    longint        start;
+    bit            seen;
+    logic   [ 1:0] held_ch;
+    logic   [31:0] data;
+    corner_boot(2);
+    corner_train(0, 1, 32'h0);
+
+    f     = 1;
+    limit = 20000;
+    after = $urandom_range(12, 1);
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'(limit));
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    rj_start(limit);
+    $display("[%0d] ready held low at the GATE_PROBE offered after %0d probes, STEP_LIMIT %0d",
+             cycle, after, limit);
+
+    // Gate training of set point 1 until a probe is on offer
+    q_cmd.delete();
+    q_wr.delete();
+    q_gate.delete();
+    trim_wr_allowed  = 1;
+    allowed_ops      = '1;
+    held_cmd_taken   = -1;
+    dfi_freq_start(f, $urandom_range(20, 3));
+    seen   = 0;
+    probes = 0;
+    start  = cycle;
+    while (!seen && cycle - start < 200_000 && dfi_init_complete !== 1'b1) begin
+      @(negedge clk);
+      probes = 0;
+      foreach (q_cmd[i]) if (q_cmd[i].op == CMD_GATE_PROBE) probes++;
+      seen = cmd_req_valid === 1'b1 && cmd_req_op === CMD_GATE_PROBE && probes >= after;
+    end
+    if (!seen) begin
+      fail("stimulus: no GATE_PROBE offered in the training of set point 1");
+      return;
+    end
+    force dram.cmd_req_ready = 1'b0;
+    held_ch = cmd_req_ch;
+    taken_before = q_cmd.size();
+
+    // Engine upset with the probe on offer
+    fork
+      begin
+        while (fault !== 1'b1) begin
+          @(negedge clk);
+          dram.follow_trims();
+        end
+      end
+    join_none
+    @(posedge clk);
+    #1;
+    fx_arm("engine A upset with a GATE_PROBE on offer", 0, f, f);
+    upset(0, 0, 0);
+    start = cycle;
+    while (fault !== 1'b1 && cycle - start < 1000) @(posedge clk);
+    fx_check_safe(1, f, f, -1, 0, 0, 0, 0, info_fsp);
+    if (!(cmd_req_valid === 1'b1 && cmd_req_op === CMD_GATE_PROBE && cmd_req_ch === held_ch)) begin
+      fail("stimulus: the GATE_PROBE is no longer on offer after the safe-state entry");
+      return;
+    end
+    if (rj_stop_at < 0 || mrw_model_rsp_left_offer() == 0)
+      fail("model: the safe-state stop left no command on offer");
+    held_cmd_pending = 1;
+
+    // The recovery waits behind the probe for STEP_LIMIT cycles, then gives up
+    fx_wait_complete("handshake stopped by the safe state");
+    trim_wr_allowed = 0;
+    apb_read(REG_TRAIN_STATUS, data);
+    check_eq("TRAIN_STATUS.timeout after the recovery time-out", longint'(data[8]), 1);
+    if (q_cmd.size() != taken_before)
+      fail($sformatf("%0d commands taken with ready low", q_cmd.size() - taken_before));
+    if (!(cmd_req_valid === 1'b1 && cmd_req_op === CMD_GATE_PROBE && cmd_req_ch === held_ch))
+      fail("the held GATE_PROBE left the port before it was taken");
+
+    // Clear with the copies in agreement; the probe stays owed a stale response
+    fx_cmd_mark = q_cmd.size();
+    fx_clear();
+    dut.u_lockstep_chk.fault_injected = 1'b0;
+    if (mrw_model_rsp_left_offer() == 0) fail("model: the held command forgotten at the clear");
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd200000);
+    mrw_model_rsp_limit(200000);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+
+    // Next training: the port opens when engine A offers its first command
+    fork
+      begin
+        while (dut.u_lockstep.u_engine_a.eng_cmd_valid !== 1'b1) @(posedge clk);
+        @(negedge clk);
+        release dram.cmd_req_ready;
+        $display("[%0d] port opened with the held GATE_PROBE of ch %0d on offer", cycle, held_ch);
+      end
+    join_none
+    stale_before = rj_count[RJ_STALE];
+    corner_train(f, 0, 32'h0);
+    if (held_cmd_pending) fail("the held GATE_PROBE was never taken");
+    else if (rj_held_taken != held_cmd_taken)
+      fail($sformatf("model: held command taken at %0d, the model's flag ended at %0d",
+                     held_cmd_taken, rj_held_taken));
+    check_eq("stale beats in the next job", longint'(rj_count[RJ_STALE] - stale_before), 2);
+    $display("[%0d] held GATE_PROBE taken at %0d, %0d beats consumed as stale", cycle,
+             held_cmd_taken, rj_count[RJ_STALE] - stale_before);
+    rj_stop("rsp_held_clear");
+  endtask
+
+  // cmd_rsp_valid stuck high on the given-up channel from the give-up of a step-limit stop
+  // for longer than the drain bound. Only the first 20 * NUM_CH cycles after the entry
+  // extend the drain, so it ends SL cycles after the last of them and the handshake
+  // completes with the beats still coming. Every beat the model drains or drops pulses
+  // RSP_ERR, and the next training matches the model.
+  task automatic rv_rsp_stuck_valid();
+    int                f;
+    int                limit;
+    int                after;
+    int                ch;
+    int                pulses_before;
+    int                errors_before;
+    int                judged;
+    longint            start;
+    longint            giveup;
+    longint            first;
+    longint            expected_end;
+    longint            drain_end;
+    longint            idle_at;
+    longint            stuck_for;
+    logic [BEAT_W-1:0] beat;
+    logic [      31:0] data;
+    corner_boot(2);
+    corner_train(0, 1, 32'h0);
+
+    f     = 1;
+    limit = 1000 + $urandom_range(1000);
+    after = $urandom_range(4, 1);
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'(limit));
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    rj_start(limit);
+    $display("[%0d] responses held after %0d probe commands, STEP_LIMIT %0d", cycle, after,
+             limit);
+    dram.hold_after_commands(after, 1000 * limit);
+
+    // Training stopped by the step limit, its responses held until the give-up
+    q_cmd.delete();
+    q_wr.delete();
+    q_gate.delete();
+    trim_wr_allowed = 1;
+    allowed_ops     = '1;
+    dfi_freq_start(f, $urandom_range(20, 3));
+    start = cycle;
+    while (rj_giveup_at < 0 && cycle - start < 4 * limit + 1000) @(posedge clk);
+    if (rj_giveup_at < 0) begin
+      fail("stimulus: no give-up of the held responses");
+      return;
+    end
+    giveup = rj_giveup_at;
+    ch     = rj_giveup_ch;
+
+    // Stuck beats from the next cycle on; the held responses leave under them
+    stuck_for = longint'(20 * NUM_CH + 1) * limit + 500;
+    for (int w = 0; w < BEAT_W / 32; w++) beat[w*32+:32] = $urandom;
+    @(negedge clk);
+    #2;
+    force cmd_rsp_valid = 1'b1;
+    force cmd_rsp_ch = 2'(ch);
+    force cmd_rsp_last = 1'b1;
+    force cmd_rsp_data = beat;
+    dram.release_responses(dram.cycle + 1);
+    pulses_before = rj_err_pulses;
+    errors_before = rj_count[RJ_DROPPED] + rj_count[RJ_DRAINED];
+    @(posedge clk);
+    first = cycle;
+    $display("[%0d] give-up at %0d on ch %0d, cmd_rsp_valid stuck high from %0d for %0d cycles",
+             cycle, giveup, ch, first, stuck_for);
+
+    // Drain end: 20 * NUM_CH counted cycles after the entry, then SL quiet-time cycles
+    expected_end = (first > giveup ? first : giveup + 1) + 20 * NUM_CH - 1 + limit;
+    while (cycle < giveup + 20 * NUM_CH + 4) @(posedge clk);
+    drain_end = mrw_model_rsp_drain_end();
+    if (drain_end != expected_end)
+      fail($sformatf("model: drain through %0d, %0d by the drain bound", drain_end,
+                     expected_end));
+    if (expected_end > giveup + longint'(20 * NUM_CH + 1) * limit)
+      fail($sformatf("drain end %0d past the bound of the give-up at %0d", expected_end, giveup));
+    idle_at = -1;
+    while (cycle <= drain_end + 8) begin
+      @(posedge clk);
+      if (idle_at < 0 && dut.u_lockstep.u_filter_a.filt_ls_idle === 1'b1) idle_at = cycle;
+    end
+    if (idle_at != drain_end + 1)
+      fail($sformatf("filter A idle from %0d, the drain ends after cycle %0d", idle_at,
+                     drain_end));
+    else $display("[%0d] drain ended after cycle %0d as the bound gives", cycle, drain_end);
+
+    // Handshake complete with the beats still stuck
+    corner_hs_end("training stopped by the step limit with cmd_rsp_valid stuck");
+    trim_wr_allowed = 0;
+    if (cycle >= first + stuck_for) fail("stimulus: stuck beats ended before the handshake");
+    $display("[%0d] handshake complete, dfi_init_complete rose at %0d", cycle,
+             complete_rise_cycle);
+    while (cycle < first + stuck_for) @(posedge clk);
+    @(negedge clk);
+    #2;
+    release cmd_rsp_valid;
+    release cmd_rsp_ch;
+    release cmd_rsp_last;
+    release cmd_rsp_data;
+    repeat (6) @(posedge clk);
+    judged = rj_count[RJ_DROPPED] + rj_count[RJ_DRAINED] - errors_before;
+    $display("[%0d] %0d beats drained or dropped, %0d RSP_ERR pulses", cycle, judged,
+             rj_err_pulses - pulses_before);
+    check_eq("RSP_ERR pulses against drained and dropped beats",
+             longint'(rj_err_pulses - pulses_before), longint'(judged));
+    if (judged < stuck_for) fail($sformatf("only %0d of the stuck beats set RSP_ERR", judged));
+    apb_read(REG_TRAIN_STATUS, data);
+    check_eq("TRAIN_STATUS timeout and set point", longint'(data & 32'h7100),
+             longint'((32'(f) << 12) | 32'h100));
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.RSP_ERR after the stuck beats", longint'(data[6]), 1);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+
+    // The next job of the set point, scored against the model
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd200000);
+    mrw_model_rsp_limit(200000);
+    corner_train(f, 0, 32'h0);
+    rj_stop("rsp_stuck_valid");
   endtask
 
   // Response beats that no command is owed: dropped, RSP_ERR set, the job of the other channel
@@ -1438,6 +1681,8 @@
         "fifo_wr_abort":   rv_fifo_wr_abort();
         "rsp_late":        rv_rsp_late(0);
         "rsp_late_next_job": rv_rsp_late(1);
+        "rsp_held_clear":  rv_rsp_held_clear();
+        "rsp_stuck_valid": rv_rsp_stuck_valid();
         "poison_delta":    rv_poison_delta();
         "poison_wr_delta": rv_poison_wr_delta();
         "sbe_three":       rv_sbe_three();
@@ -1459,7 +1704,7 @@
 
   task automatic review_tests(input string name, output bit ran);
     ran = name inside {"owed_stale", "owed_give_up", "rsp_unowed", "fifo_wr_abort", "rsp_late",
-                         "rsp_late_next_job",
+                         "rsp_late_next_job", "rsp_held_clear", "rsp_stuck_valid",
                          "poison_delta", "poison_wr_delta", "sbe_three", "scrub_sbe",
                          "scrub_race", "scrub_mirror_race", "scrub_double"};
     corner_running = ran;
