@@ -5,7 +5,7 @@
 // RESPONSE FILTER UPSETS
 // ---------------------------------------------------------------------
 // Written by hand from the filter's state flops, one copy on each side of the lockstep
-localparam int FX_FILTER_VARS = 21;
+localparam int FX_FILTER_VARS = 22;
 
 function automatic string fx_filter_name(int index);
   case (index)
@@ -29,7 +29,8 @@ function automatic string fx_filter_name(int index);
     17: return "stop_armed_q";
     18: return "fin_valid_q";
     19: return "drain_q";
-    default: return "quiet_left_q";
+    20: return "quiet_left_q";
+    default: return "drain_events_q";
   endcase
 endfunction
 
@@ -57,7 +58,8 @@ function automatic int fx_filter_width(int index);
     17: return `FX_FILTER_WIDTH(stop_armed_q);
     18: return `FX_FILTER_WIDTH(fin_valid_q);
     19: return `FX_FILTER_WIDTH(drain_q);
-    default: return `FX_FILTER_WIDTH(quiet_left_q);
+    20: return `FX_FILTER_WIDTH(quiet_left_q);
+    default: return `FX_FILTER_WIDTH(drain_events_q);
   endcase
 endfunction
 
@@ -91,7 +93,8 @@ endfunction
     17: `FX_FILTER_FLIP(copy, stop_armed_q); \
     18: `FX_FILTER_FLIP(copy, fin_valid_q); \
     19: `FX_FILTER_FLIP(copy, drain_q); \
-    default: `FX_FILTER_FLIP(copy, quiet_left_q); \
+    20: `FX_FILTER_FLIP(copy, quiet_left_q); \
+    default: `FX_FILTER_FLIP(copy, drain_events_q); \
   endcase
 
 task automatic fx_filter_upset(input int copy, input int index, input int bit_index);
@@ -803,9 +806,13 @@ endtask
 
 // FAULT_CLEAR after a filter upset. With the copies in agreement (no mismatch in the clear's
 // cycle w) the fault is low from w + 1. Otherwise every channel drains from w, e is the
-// last cycle of it with a beat or a command taken, and r the first cycle from e + L + 3 with
-// no offer, no beat and no FIFO_WR waiting for beat 1: the fault is low from r + 6. The
+// last cycle of it with a beat or a command taken, counting only the first 20 * NUM_CH such
+// cycles after w, and the drain lasts through e + L. Filter A alone times the reset r: the
+// first cycle with no offer on the port, with no drain and no FIFO_WR waiting for beat 1 in
+// that cycle and the two before. A beat does not delay it. The fault is low from r + 6. The
 // STEP_LIMIT of the active set point (L) is lowered for the clear, so the drain is short.
+// A stale count of filter A after the drain is not followed, because no command with response
+// beats is taken around these clears.
 localparam int FX_CLEAR_HOLD = 200;  // cycles the fault must stay clear before the retrain
 localparam int FX_RESYNC_LIMIT = 1500;
 
@@ -813,28 +820,37 @@ bit     fx_rs_armed;
 longint fx_rs_w;
 bit     fx_rs_resync;
 longint fx_rs_e;
+int     fx_rs_events;  // cycles after w that extended the drain
+longint fx_rs_busy;  // last cycle with a drain or a FIFO_WR waiting for beat 1
 longint fx_rs_r;
 longint fx_rs_fall;
 bit     fx_rs_fifo_open;
 
 always @(posedge clk) begin
+  bit fifo_waiting;
+  fifo_waiting = fx_rs_fifo_open;
   if (rst_n && cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1 && cmd_req_op === CMD_FIFO_WR)
     fx_rs_fifo_open = cmd_req_last !== 1'b1;
   if (fx_rs_armed && rst_n) begin
     bit traffic;
-    traffic = cmd_rsp_valid === 1'b1 || (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1);
+    traffic = (cmd_rsp_valid === 1'b1 && int'(cmd_rsp_ch) < NUM_CH) ||
+        (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1);
     if (fx_rs_w < 0) begin
       if (apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1 &&
           apb_pwrite === 1'b1 && apb_paddr === REG_COMMAND && apb_pwdata[0] === 1'b1) begin
         fx_rs_w      = cycle;
         fx_rs_resync = dut.ls_safe_mismatch === 1'b1;
         fx_rs_e      = cycle;
+        fx_rs_events = 0;
+        fx_rs_busy   = cycle;
       end
     end else if (fx_rs_fall < 0) begin
-      if (traffic && cycle <= fx_rs_e + FX_RESYNC_LIMIT) fx_rs_e = cycle;
-      if (fx_rs_r < 0 && cycle >= fx_rs_e + FX_RESYNC_LIMIT + 3 && cmd_req_valid !== 1'b1 &&
-          cmd_rsp_valid !== 1'b1 && !fx_rs_fifo_open)
-        fx_rs_r = cycle;
+      if (traffic && cycle <= fx_rs_e + FX_RESYNC_LIMIT && fx_rs_events < 20 * NUM_CH) begin
+        fx_rs_events++;
+        fx_rs_e = cycle;
+      end
+      if (cycle <= fx_rs_e + FX_RESYNC_LIMIT || fifo_waiting) fx_rs_busy = cycle;
+      if (fx_rs_r < 0 && cycle >= fx_rs_busy + 3 && cmd_req_valid !== 1'b1) fx_rs_r = cycle;
       if (fault !== 1'b1) fx_rs_fall = cycle;
     end
   end
@@ -1122,6 +1138,108 @@ task automatic test_fault_engine(int engine);
   end
   fx_report_latency();
 endtask
+
+// Filter B alone holds a stopped FIFO_WR open. The state is taken from filter A at a real
+// stop between the two beats of a FIFO_WR, and later written into filter B, fifo_open_q and
+// its twin both, while filter A has no burst open. The clear is timed by filter A only, so
+// it completes at r + 6, holds, and the set point is retrained with no block reset.
+`define FX_FILTER_SET(name, value) \
+  dut.u_lockstep.u_filter_b.name = type(dut.u_lockstep.u_filter_b.name)'( \
+      $bits(dut.u_lockstep.u_filter_b.name)'(value))
+
+task automatic test_fault_filter_b_open();
+  int                f;
+  int                info_fsp;
+  longint            start;
+  bit                seen;
+  logic [      63:0] open_state[5];
+  logic [      31:0] data;
+  f = 1;
+  fx_boot(NUM_FSP);
+  fx_setup(NUM_FSP);
+  fx_train(0, 1, 32'h0);
+
+  // Write DQ step of set point 1, stopped by an engine upset after FIFO_WR beat 0
+  apb_write(fsp_addr(f, FSP_TRAIN_CFG), {8'h0, 8'(cfg_settle[f]), 5'h0, 3'(cfg_passes[f]), 8'h20});
+  q_cmd.delete();
+  trim_wr_allowed = 1;
+  allowed_ops     = '1;
+  fx_hs_begin(f, $urandom_range(20, 3));
+  seen  = 0;
+  start = cycle;
+  while (!seen && cycle - start < 200_000 && dfi_init_complete !== 1'b1) begin
+    @(posedge clk);
+    seen = cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1 && cmd_req_op === CMD_FIFO_WR &&
+        cmd_req_last === 1'b0;
+  end
+  if (!seen) begin
+    fail("stimulus: no FIFO_WR issued by the write DQ step");
+    return;
+  end
+  #1;
+  force dram.cmd_req_ready = 1'b0;
+  fx_arm("engine A upset between the beats of a FIFO_WR", 0, f, f);
+  $assertoff(0, dut.u_lockstep.u_engine_a);
+  upset(0, 0, 0);
+  fx_check_safe(1, f, f, -1, 0, 0, 0, 0, info_fsp);
+  if (dut.u_lockstep.u_filter_a.fifo_open_q !== 1'b1 ||
+      dut.u_lockstep.u_filter_a.filt_rec_fin_open !== 1'b1) begin
+    fail("stimulus: filter A has no stopped FIFO_WR open after the upset");
+    return;
+  end
+  open_state[0] = 64'(dut.u_lockstep.u_filter_a.fifo_open_q);
+  open_state[1] = 64'(dut.u_lockstep.u_filter_a.fifo_ch_q);
+  open_state[2] = 64'(dut.u_lockstep.u_filter_a.stop_armed_q);
+  open_state[3] = 64'(dut.u_lockstep.u_filter_a.fin_valid_q);
+  open_state[4] = 64'(dut.u_lockstep.u_filter_a.finish_twin_q);
+  @(negedge clk);
+  release dram.cmd_req_ready;
+  fx_wait_complete("handshake stopped between the beats of a FIFO_WR");
+  trim_wr_allowed = 0;
+  fx_cmd_mark = q_cmd.size();
+  fx_clear();
+  dut.u_lockstep_chk.fault_injected = 1'b0;
+  setup_set_point(f);
+
+  // Both finish copies of filter B set while filter A is idle
+  repeat (50) @(posedge clk);
+  if (dut.u_lockstep.u_filter_a.filt_ls_idle !== 1'b1 ||
+      dut.u_lockstep.u_filter_b.filt_ls_idle !== 1'b1) begin
+    fail("stimulus: filters not idle before the upset of filter B");
+    return;
+  end
+  @(posedge clk);
+  #2;
+  fx_arm("filter B open FIFO_WR state in both finish copies", 0, f, f);
+  $assertoff(0, dut.u_lockstep.u_engine_b);
+  `FX_FILTER_SET(fifo_open_q, open_state[0]);
+  `FX_FILTER_SET(fifo_ch_q, open_state[1]);
+  `FX_FILTER_SET(stop_armed_q, open_state[2]);
+  `FX_FILTER_SET(fin_valid_q, open_state[3]);
+  `FX_FILTER_SET(finish_twin_q, open_state[4]);
+  fx_filter_last  = 15;
+  fx_detect_cycle = cycle;
+  fx_state        = 2;
+  fx_check_safe(1, f, f, -1, 0, 0, 0, 0, info_fsp);
+  repeat (20) @(posedge clk);
+  if (dut.u_lockstep.u_filter_b.filt_rec_fin_open !== 1'b1)
+    fail("stimulus: filter B does not hold the FIFO_WR open under the fault");
+  if (dut.u_lockstep.u_filter_a.filt_ls_idle !== 1'b1)
+    fail("stimulus: filter A not idle under the fault");
+  fx_hold_snapshot();
+  fx_hold     = 1;
+  fx_cmd_mark = q_cmd.size();
+
+  // Clear timed by filter A, then the retrain of every channel
+  fx_filter_restart(f);
+  apb_read(REG_STATUS, data);
+  if (data[1] !== 1'b0) fail("fault latched after the retrain");
+  if (dut.u_lockstep.u_filter_b.filt_ls_idle !== 1'b1)
+    fail("filter B still holds state after the clear and the retrain");
+  fx_report_latency();
+endtask
+
+`undef FX_FILTER_SET
 
 // ---------------------------------------------------------------------
 // SINGLE-BIT FLIPS
@@ -1533,6 +1651,7 @@ initial begin
         fx_filter_next = $urandom_range(FX_FILTER_VARS - 1);
         test_fault_engine(fx_test == "fault_filter_b");
       end
+      "fault_filter_b_open": test_fault_filter_b_open();
       "fault_store_single": test_fault_store_single();
       "fault_store_double": test_fault_store_double();
       default: fail($sformatf("unknown fault test %s", fx_test));
@@ -1543,7 +1662,7 @@ end
 
 task automatic fault_tests(input string name, output bit ran);
   ran = name inside {"fault_engine_a", "fault_engine_b", "fault_filter_a", "fault_filter_b",
-                       "fault_store_single", "fault_store_double"};
+                       "fault_filter_b_open", "fault_store_single", "fault_store_double"};
   fx_running = ran;
   if (ran) begin
     fx_test = name;
