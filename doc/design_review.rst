@@ -209,12 +209,12 @@ or says that none does yet.
      - high
      - With the fault latched, an upset makes filter B alone hold a FIFO_WR open (or a stale count). A fault clear then waits for both copies to be idle, but beat 1 is offered only when filter A asks, so B's state never clears, later clears are ignored and only a block reset recovers.
      - The filter reset of a clear is timed by filter A, which drives the port, alone: no drain, no stale count and no FIFO_WR waiting for beat 1 in that cycle and the two before, and no offer on the port. A beat no longer delays it. Filter A's open FIFO_WR is kept, because it is a real burst. The wait is bounded except by an offer the port does not take.
-     - ``fault_filter_a``, ``fault_filter_b`` (clear after an upset of every filter flop in turn, fault low at the reset plus six); a case with the open state upset in both of filter B's finish copies is pending as ``fault_filter_b_open``
+     - ``fault_filter_a``, ``fault_filter_b`` (clear after an upset of every filter flop in turn, fault low at the reset plus six); ``fault_filter_b_open`` (the open state set in both of filter B's finish copies with filter A idle, fault low at the reset plus six, the clear holds and every channel is retrained with no block reset)
    * - DR-32
      - high
      - Safe-state entry leaves a CBT_PAT on offer with ready low. After the clear and the start of the next training the port takes it, it is counted as owed, and its response is passed to the engine's first probe, so every later probe result is one late and a wrong CA_DLY is written with no error.
-     - A command that a stop (a step limit or safe-state entry) leaves on offer is owed a stale response whenever it is taken, through a fault clear, a drain and the next job. The filter's flag for such a command is cleared only by its take (or a filter reset, which waits for no offer), so the RTL was left as it was. This was read from the RTL and is not yet shown by a test.
-     - ``rsp_held_clear`` (safe-state entry with the command held, clear, retrain, every word against the reference model with the left-offer rule applied to every stop), pending
+     - A command that a stop (a step limit or safe-state entry) leaves on offer is owed a stale response whenever it is taken, through a fault clear, a drain and the next job. The filter's flag for such a command is cleared only by its take (or a filter reset, which waits for no offer), so the RTL was left as it was.
+     - ``rsp_held_clear`` (safe-state entry with a GATE_PROBE held on offer, recovery time-out, clear, the probe taken first in the retrain and its beats consumed as stale, every word against the reference model with the left-offer rule applied to every stop)
    * - DR-33
      - low
      - The section Owed responses used ``L`` for ``STEP_LIMIT`` although ``L`` is ``LANES_PER_CH`` elsewhere in the specification.
@@ -224,7 +224,7 @@ or says that none does yet.
      - high
      - A stuck ``cmd_rsp_valid`` keeps a drain open for ever, and the recovery commands that wait for it do not count that wait towards their ``STEP_LIMIT``, so the handshake never completes.
      - Only the first ``20 * NUM_CH`` beats and taken commands of draining channels after the last entry extend the drain, so a drain ends at most ``(20 * NUM_CH + 1) * SL`` cycles after it was last entered. The filter counts them in ``drain_events_q``.
-     - ``rsp_stuck_valid`` (``cmd_rsp_valid`` held high through a give-up; the drain ends and the handshake completes), pending
+     - ``rsp_stuck_valid`` (``cmd_rsp_valid`` held high from a give-up for longer than the bound; the drain ends ``SL`` cycles after the last counted beat cycle, every beat sets ``RSP_ERR``, the handshake completes and the set point is retrained against the reference model)
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free

@@ -76,7 +76,10 @@ passes must reach engine A one or two cycles later, a dropped or drained
 beat must pulse ``RSP_ERR`` within three cycles, a stale beat must do
 neither, and the give-up must come in the cycle the model gives. No command
 may be newly offered on a channel that the model has draining or holding a
-stale response.
+stale response. A command on offer and not taken at a stop of either kind
+is counted stale by the model whenever it is taken, also after a fault
+clear, and only the first ``20 * NUM_CH`` cycles with traffic after the last
+entry into a drain extend it.
 
 ===================== ============================================================
 Test                  What it shows
@@ -102,6 +105,21 @@ rsp_late_next_job     The held responses drained, then one more late beat with
                       the first command of the next job, which owes nothing:
                       dropped with ``RSP_ERR``, never passed to the engines, and
                       the training matches the model.
+rsp_held_clear        Safe-state entry during a training with a GATE_PROBE on
+                      offer and the port closed: the recovery times out behind the
+                      probe (``TRAIN_STATUS.timeout``), the fault is cleared with
+                      the copies in agreement, and the port opens when the next
+                      training's engine offers its first command. The held probe
+                      is taken first, its two beats are consumed as stale with no
+                      ``RSP_ERR``, and the training matches the model, whose
+                      scoreboard leaves the held probe out.
+rsp_stuck_valid       ``cmd_rsp_valid`` held high on the given-up channel from the
+                      give-up for longer than ``(20 * NUM_CH + 1) * SL``: the
+                      drain ends ``SL`` cycles after the last of the first
+                      ``20 * NUM_CH`` beat cycles (filter A idle from the next
+                      cycle), every drained or dropped beat pulses ``RSP_ERR``,
+                      the handshake completes with the beats still coming, and a
+                      training of the set point then matches the model.
 rsp_unowed            One- and two-beat responses of a channel owed nothing, with
                       the block idle and while the other channel trains:
                       ``RSP_ERR``, no trim change, the training as the model says.
@@ -732,20 +750,48 @@ After every flip the test lowers the active set point's ``STEP_LIMIT`` to
 1500 cycles, writes ``FAULT_CLEAR`` and checks the cycle in which ``fault``
 falls by Safe state, Fault clear: the cycle after the clear when the
 lockstep comparator shows no mismatch in the clear's cycle, otherwise six
-cycles after the first quiet cycle that follows the drain of every channel.
+cycles after the reset cycle r. The test takes r as the first cycle with no
+offer on the port once no channel has drained and no FIFO_WR has waited for
+its second beat for three cycles, so a beat does not delay it. Only the
+first ``20 * NUM_CH`` cycles with a beat or a taken command after the clear
+extend the drain. A stale count of filter A after the drain is not followed,
+because no command with response beats is taken around these clears.
 ``STATUS.FAULT`` and ``FAULT_INFO`` must then read 0, the fault must stay
 clear for 200 cycles, and the set point is retrained against the model with
 no block reset. A clear that fails is reported, and the block is then reset
 so that the remaining injections still run. The beats consumed during the
 drain are not judged by the model in these tests.
 
-The filter has 21 state flops, so the lines of ``dv/tests/review.txt`` run
-21 injections and upset each flop once. The older lines of
-``dv/tests/mut.txt`` run 19 and leave two flops out in each run. An upset of
+The upset table names 22 state flops, ``drain_events_q`` included, so the
+lines of ``dv/tests/review.txt`` run 22 injections and upset each flop once.
+The older lines of ``dv/tests/mut.txt`` run 19 and leave three flops out in
+each run. The second copy of the FIFO_WR finish state (``finish_twin_q``) is
+not in the table, so no single-bit upset of it is run. An upset of
 a stale count (for example bit 7 of ``stale_q``) before a handshake under
 the fault holds that handshake's recovery commands until the count is given
 up and drained, about twice the ``STEP_LIMIT`` of 200,000 cycles, which the
 specification allows.
+
+``fault_filter_b_open`` sets the stopped FIFO_WR state in filter B alone,
+in both of its finish copies, while filter A is idle. The state is the one
+filter A held at a real stop between the two beats of a FIFO_WR earlier in
+the same run, so the test needs no knowledge of how the copies are packed.
+The fault must follow, the clear must complete six cycles after the reset
+timed by filter A, hold for 200 cycles, and the gate training of every
+channel must then match the model with no block reset. Filter B must be
+idle afterwards.
+
+On the current RTL the review-list lines of ``rsp_held_clear``,
+``rsp_stuck_valid`` and ``fault_filter_b_open``, the 22-injection lines of
+``fault_filter_a`` and ``fault_filter_b``, and the ``rsp_late``,
+``rsp_late_next_job``, ``owed_stale``, ``owed_give_up``, ``fifo_wr_abort``
+and ``model_selftest`` lines all passed in the simulator, run by
+``make test`` on a list of those lines. The lines flagged ``vlt`` were not
+run under Verilator. Two scratch copies of the testbench were also run as a
+check of the new tests: with the model never marking a command left on
+offer, ``rsp_held_clear`` seed 1 fails on the judged beats, and with the
+model's drain bound removed, ``rsp_stuck_valid`` seed 1 fails on the drain
+end.
 
 Other checks
 ------------
