@@ -15,6 +15,9 @@ the read gate be tracked continuously. A review of those tracking rules, by
 a reviewer who had only the requirements and the specification, added DR-31
 to DR-33. The plan and the specification carry every fix up to DR-28, and
 the specification carries DR-29 to DR-33. The last column names the test or run that shows the fix,
+testbench added DR-22 to DR-28. A review of the response drain and the
+fault-clear resynchronisation added DR-31 to DR-34. The plan and the specification carry
+every fix below. The last column names the test or run that shows the fix,
 or says that none does yet.
 
 .. list-table::
@@ -191,17 +194,37 @@ or says that none does yet.
      - medium
      - A handed-over channel's gate step is applied during the job in the cycle it becomes pending, so with its MRR of OSC_MSB taken at s-3 and the beats at s+4 and s+5, a vote reaching +8 at s moves the gate at s+3, in the middle of the burst, and the corrupted count becomes the new baseline.
      - During a job a step of a handed-over channel is applied in cycle a only if no command of the channel is on offer in a or a+1 and the channel owes no response in a-1 or a, so the gate never moves while a response is owed. The sequencer flags its own command of the channel, from the load to the last response beat, and the tracker holds that channel's steps.
-     - The DFI checker asserts the rule from the port in every top-level run (``a_job_gate_step_quiet``, ``a_job_gate_step_no_offer_next``). No line is known to step a gate next to a command during the job, but a deliberate test bug in a scratch copy, steps applied only while a command is out, trips the checker in ``drift_residual`` seed 1. ``gate_job_hold`` drives gate votes to ±8 as each OSC_START and OSC_LSB read of the overlapped correction is offered and finds every step in its first allowed cycle (seeds 1 and 2, and NUM_CH 4).
+     - The DFI checker asserts the rule from the port in every top-level run (``a_job_gate_step_quiet``, ``a_job_gate_step_no_offer_next``). No line is known to step a gate next to a command during the job, but a deliberate test bug in a scratch copy, steps applied only while a command is out, trips the checker in ``drift_residual`` seed 1. Pending: ``gate_job_hold`` (gate votes driven to ±8 around every OSC_START and MRR of the overlapped correction, every step in the first allowed cycle).
    * - DR-32
      - medium
      - With STEP_LIMIT 600, OSC_RUNTIME 512 and ready low for 100 cycles before each OSC_START at NUM_CH 2, the limit hits in the oscillator wait with no command on offer, so the reported channel and the reloaded defaults are undefined. A limit with an OSC_START on offer could be read as owing it a stale response.
      - A limit in cycle t of the OSC_START commands and their wait reports channel min(n, NUM_CH-1), n being the OSC_START commands taken before t-1, and only that channel's defaults are loaded. Only a command with response beats is owed a stale response. The RTL and the response filter already did both.
-     - ``train_limit_osc_wait`` (the case above, TRAIN_STATUS channel 1 and the defaults of channel 1 only, then the limit with the OSC_START of channel 0 on offer, no drain and no give-up), passed
+     - pending: ``train_limit_osc_wait`` (the case above, TRAIN_STATUS channel 1 and the defaults of channel 1 only, then the limit with the OSC_START of channel 0 on offer, no drain and no give-up)
    * - DR-33
      - medium
      - The specification can be read either way on whether handed-over gate tracking needs ``CTRL.GATE_TRACK_EN``. At reset values eight late samples on lane 0 of channel 0 during the closing pass move its GATE by one tap in one reading and nothing in the other.
      - The hand-over does not enable the loop. It runs only while ``GATE_TRACK_EN`` is 1, as the RTL already did, so the case above moves nothing.
-     - ``gate_job_disabled`` (the case above, GATE and GATE_OFS words unchanged at ``dfi_init_complete`` and in shadow, then +1 tap with ``GATE_TRACK_EN`` at 1), passed
+     - pending: ``gate_job_disabled`` (the case above, GATE and GATE_OFS words unchanged at ``dfi_init_complete``)
+   * - DR-31
+     - high
+     - With the fault latched, an upset makes filter B alone hold a FIFO_WR open (or a stale count). A fault clear then waits for both copies to be idle, but beat 1 is offered only when filter A asks, so B's state never clears, later clears are ignored and only a block reset recovers.
+     - The filter reset of a clear is timed by filter A, which drives the port, alone: no drain, no stale count and no FIFO_WR waiting for beat 1 in that cycle and the two before, and no offer on the port. A beat no longer delays it. Filter A's open FIFO_WR is kept, because it is a real burst. The wait is bounded except by an offer the port does not take.
+     - ``fault_filter_a``, ``fault_filter_b`` (clear after an upset of every filter flop in turn, fault low at the reset plus six); ``fault_filter_b_open`` (the open state set in both of filter B's finish copies with filter A idle, fault low at the reset plus six, the clear holds and every channel is retrained with no block reset)
+   * - DR-32
+     - high
+     - Safe-state entry leaves a CBT_PAT on offer with ready low. After the clear and the start of the next training the port takes it, it is counted as owed, and its response is passed to the engine's first probe, so every later probe result is one late and a wrong CA_DLY is written with no error.
+     - A command that a stop (a step limit or safe-state entry) leaves on offer is owed a stale response whenever it is taken, through a fault clear, a drain and the next job. The filter's flag for such a command is cleared only by its take (or a filter reset, which waits for no offer), so the RTL was left as it was.
+     - ``rsp_held_clear`` (safe-state entry with a GATE_PROBE held on offer, recovery time-out, clear, the probe taken first in the retrain and its beats consumed as stale, every word against the reference model with the left-offer rule applied to every stop)
+   * - DR-33
+     - low
+     - The section Owed responses used ``L`` for ``STEP_LIMIT`` although ``L`` is ``LANES_PER_CH`` elsewhere in the specification.
+     - The latency bound is named ``SL`` there.
+     - wording only, no test
+   * - DR-34
+     - high
+     - A stuck ``cmd_rsp_valid`` keeps a drain open for ever, and the recovery commands that wait for it do not count that wait towards their ``STEP_LIMIT``, so the handshake never completes.
+     - Only the first ``20 * NUM_CH`` beats and taken commands of draining channels after the last entry extend the drain, so a drain ends at most ``(20 * NUM_CH + 1) * SL`` cycles after it was last entered. The filter counts them in ``drain_events_q``.
+     - ``rsp_stuck_valid`` (``cmd_rsp_valid`` held high from a give-up for longer than the bound; the drain ends ``SL`` cycles after the last counted beat cycle, every beat sets ``RSP_ERR``, the handshake completes and the set point is retrained against the reference model)
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free
