@@ -5,20 +5,12 @@ The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 the plan and reported each fault with its failing case. A second review of
 the amended plan added DR-16 to DR-21, and reviews of the landed RTL and
-testbench added DR-22 to DR-28. The plan and the specification carry every
-fix up to DR-28. DR-29 comes from a synthesis run at the slow corner, and the
-specification carries its fix. The last column names the test or run that
-shows the fix, or says that none does yet.
-testbench added DR-22 to DR-28. DR-29 and DR-30 come from the
-drift-residual figures of the wider builds and from the requirement that
-the read gate be tracked continuously. A review of those tracking rules, by
-a reviewer who had only the requirements and the specification, added DR-31
-to DR-33. The plan and the specification carry every fix up to DR-28, and
-the specification carries DR-29 to DR-33. The last column names the test or run that shows the fix,
-testbench added DR-22 to DR-28. A review of the response drain and the
-fault-clear resynchronisation added DR-31 to DR-34. The plan and the specification carry
-every fix below. The last column names the test or run that shows the fix,
-or says that none does yet.
+testbench added DR-22 to DR-28. A code review of the feature-complete RTL,
+with a synthesis run at the slow corner, added DR-29 to DR-34, and a review
+of the specification changes that fixed them, by a reviewer who had only the
+requirements and the specification, added DR-35 to DR-41. The specification
+carries every fix below. The last column names the test or run that shows
+the fix, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -33,7 +25,7 @@ or says that none does yet.
      - high
      - Engines start from random datapath state, so the signature differs and the comparator trips at boot.
      - Every engine and delay-line flop is reset.
-     - ``boot_random`` (random start state, comparator quiet); the bounded lockstep proof of ``make formal``
+     - ``boot_random`` (random start state, comparator quiet); the lockstep proof of ``make formal``
    * - DR-02
      - high
      - A new set point trains on top of the previous set point's words and drift offsets.
@@ -173,58 +165,67 @@ or says that none does yet.
      - high
      - The table scrubber selects one codeword out of the whole MR and default table, decodes it and writes the correction back in one cycle. ``make synth`` at the slow corner found the path 59.8 ps short, at 22 endpoints in the default table.
      - The step selects and registers the codeword, decodes it in the next cycle and writes back in the one after. The write-back is dropped, and not counted, when an APB write, another decoder's correction or a repair writes the word in those cycles.
-     - ``make synth`` (no failing endpoint in the tables); ``table_scrub``, ``sbe_three``, ``sbe_on_write``, ``bad_default`` and ``reg_access`` on the new timing. No test drives a write into the cycles between the read and the write-back yet.
-     - A stale response that arrives after the give-up is taken as the response of the next command of its channel, so a probe result lands on the wrong probe and trains a wrong word.
-     - The port's latency bound is ``STEP_LIMIT``. A given-up channel drains: every beat is consumed with ``RSP_ERR`` and its commands wait until it has been quiet for ``STEP_LIMIT`` cycles.
-     - ``rsp_late`` (late beats at the bound minus one, the bound and the bound plus one after a give-up, each followed by a training of that channel against the reference model), ``rsp_late_next_job``; neither is in a test list yet
+     - ``make synth`` (no failing endpoint in the tables); ``scrub_race`` with ``+HAZARD`` and ``+AT`` (a write, a read or an active-row repair in each cycle of the step), ``table_scrub``, ``sbe_three``. The hazard lines also pass on the one-cycle scrubber, so only the synthesis run fails on the parent of the fix.
    * - DR-30
+     - high
+     - A stale response that arrives after the give-up is taken as the response of the next command of its channel, so a probe result lands on the wrong probe and trains a wrong word.
+     - The port's latency bound is the set point's ``STEP_LIMIT``. A given-up channel drains: every beat is consumed with ``RSP_ERR`` and its commands wait until it has been quiet for that bound.
+     - ``rsp_late`` (late beats at the bound minus one, the bound and the bound plus one after a give-up, each followed by a training of that channel against the reference model), ``rsp_late_next_job``
+   * - DR-31
      - high
      - After an upset of one response-filter copy the copies stay apart until traffic, so a fault clear latches the fault again, and an owed count on a quiet channel needs a block reset.
      - A clear that meets a lockstep difference drains every channel, resets both filter copies two cycles apart and only then clears the fault.
-     - ``fault_filter_a``, ``fault_filter_b`` extended to clear after every upset and retrain every channel against the reference model, with no block reset; not yet in this form
+     - ``fault_filter_a``, ``fault_filter_b`` (a clear after every upset of every filter flop, the exact cycle the fault falls, no second fault, every channel retrained against the reference model, no block reset)
+   * - DR-32
+     - high
      - The closing pass serves the channels one after another, and a channel is not tracked between its own closing pass and ``dfi_init_complete``, so at NUM_CH 4 and at TAPS_PER_UI 256 the first channels start traffic 5 to 8 taps off.
      - The closing pass re-centres every gate first and hands each channel to gate tracking at once, whose steps land as training-time deltas until the job ends. The oscillators of all channels are then measured together and every write DQ correction is written just before the job ends.
-     - ``drift_residual`` in the default, NUM_CH 4 and TAPS_PER_UI 256 builds (4266 and 533 MT/s)
-   * - DR-30
+     - ``drift_residual`` in the default, NUM_CH 4 and TAPS_PER_UI 256 builds at 533 MT/s (within 3 taps); at TAPS_PER_UI 256 and 4266 MT/s write DQ stays 5.0 taps off (expected failure, DR-34)
+   * - DR-33
      - medium
      - Gate steps never raise a phyupd request, so with oscillator tracking off a pending gate step waits for a ctrlupd window that the controller may never open.
      - A gate step that has waited ``OSC_CFG.GATE_WAIT`` cycles raises the channel's phyupd request, under the time-out, retry and counter rules of the oscillator's request.
      - ``gate_phyupd`` (ctrlupd never raised, oscillator tracking off, every gate step applied within the bound plus the grant time), ``gate_phyupd_withhold`` (request withheld past its time-out)
-   * - DR-31
-     - medium
-     - A handed-over channel's gate step is applied during the job in the cycle it becomes pending, so with its MRR of OSC_MSB taken at s-3 and the beats at s+4 and s+5, a vote reaching +8 at s moves the gate at s+3, in the middle of the burst, and the corrupted count becomes the new baseline.
-     - During a job a step of a handed-over channel is applied in cycle a only if no command of the channel is on offer in a or a+1 and the channel owes no response in a-1 or a, so the gate never moves while a response is owed. The sequencer flags its own command of the channel, from the load to the last response beat, and the tracker holds that channel's steps.
-     - The DFI checker asserts the rule from the port in every top-level run (``a_job_gate_step_quiet``, ``a_job_gate_step_no_offer_next``). No line is known to step a gate next to a command during the job, but a deliberate test bug in a scratch copy, steps applied only while a command is out, trips the checker in ``drift_residual`` seed 1. Pending: ``gate_job_hold`` (gate votes driven to ±8 around every OSC_START and MRR of the overlapped correction, every step in the first allowed cycle).
-   * - DR-32
-     - medium
-     - With STEP_LIMIT 600, OSC_RUNTIME 512 and ready low for 100 cycles before each OSC_START at NUM_CH 2, the limit hits in the oscillator wait with no command on offer, so the reported channel and the reloaded defaults are undefined. A limit with an OSC_START on offer could be read as owing it a stale response.
-     - A limit in cycle t of the OSC_START commands and their wait reports channel min(n, NUM_CH-1), n being the OSC_START commands taken before t-1, and only that channel's defaults are loaded. Only a command with response beats is owed a stale response. The RTL and the response filter already did both.
-     - pending: ``train_limit_osc_wait`` (the case above, TRAIN_STATUS channel 1 and the defaults of channel 1 only, then the limit with the OSC_START of channel 0 on offer, no drain and no give-up)
-   * - DR-33
-     - medium
-     - The specification can be read either way on whether handed-over gate tracking needs ``CTRL.GATE_TRACK_EN``. At reset values eight late samples on lane 0 of channel 0 during the closing pass move its GATE by one tap in one reading and nothing in the other.
-     - The hand-over does not enable the loop. It runs only while ``GATE_TRACK_EN`` is 1, as the RTL already did, so the case above moves nothing.
-     - pending: ``gate_job_disabled`` (the case above, GATE and GATE_OFS words unchanged at ``dfi_init_complete``)
-   * - DR-31
+   * - DR-34
      - high
-     - With the fault latched, an upset makes filter B alone hold a FIFO_WR open (or a stale count). A fault clear then waits for both copies to be idle, but beat 1 is offered only when filter A asks, so B's state never clears, later clears are ignored and only a block reset recovers.
-     - The filter reset of a clear is timed by filter A, which drives the port, alone: no drain, no stale count and no FIFO_WR waiting for beat 1 in that cycle and the two before, and no offer on the port. A beat no longer delays it. Filter A's open FIFO_WR is kept, because it is a real burst. The wait is bounded except by an offer the port does not take.
-     - ``fault_filter_a``, ``fault_filter_b`` (clear after an upset of every filter flop in turn, fault low at the reset plus six); ``fault_filter_b_open`` (the open state set in both of filter B's finish copies with filter A idle, fault low at the reset plus six, the clear holds and every channel is retrained with no block reset)
-   * - DR-32
+     - At TAPS_PER_UI 256 and 4266 MT/s the device model's jitter reaches T/32, 8 taps against the 2-tap figure. Near an edge a position passes or fails its majority vote by chance, and the edge rule takes the first window of F passing votes wherever it falls in that band, so each edge, and write leveling most, can be several taps off.
+     - Not fixed. P is at most 7, and with P = 7 ``make centering`` at TAPS_PER_UI 256 gave 117 of 200 channels within 2 taps, misses of 3 to 6 taps. A larger F only moves the edge to the end of the band. A model of the specified rules suggests taking each edge from the passes counted over its fine scan instead (195 to 198 of 200 channels), which changes the specification, the reference model and the eye search together.
+     - ``rate_switch`` seed 2 and ``drift_residual`` seed 3 (expected failures), ``make centering`` with ``CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"``
+   * - DR-35
      - high
-     - Safe-state entry leaves a CBT_PAT on offer with ready low. After the clear and the start of the next training the port takes it, it is counted as owed, and its response is passed to the engine's first probe, so every later probe result is one late and a wrong CA_DLY is written with no error.
-     - A command that a stop (a step limit or safe-state entry) leaves on offer is owed a stale response whenever it is taken, through a fault clear, a drain and the next job. The filter's flag for such a command is cleared only by its take (or a filter reset, which waits for no offer), so the RTL was left as it was.
-     - ``rsp_held_clear`` (safe-state entry with a GATE_PROBE held on offer, recovery time-out, clear, the probe taken first in the retrain and its beats consumed as stale, every word against the reference model with the left-offer rule applied to every stop)
-   * - DR-33
+     - With the fault latched, an upset makes filter B alone hold a FIFO_WR open (or a stale count). A fault clear waits for both copies to be idle, but beat 1 is offered only when filter A asks, so B's state never clears, later clears are ignored and only a block reset recovers.
+     - The filter reset of a clear is timed by filter A, which drives the port, alone: no drain, no stale count and no FIFO_WR waiting for beat 1 in that cycle and the two before, and no offer on the port. A beat no longer delays it.
+     - ``fault_filter_b_open`` (filter B alone holds a FIFO_WR open, the clear completes and holds, every channel retrained), ``fault_filter_a``, ``fault_filter_b``
+   * - DR-36
+     - high
+     - Safe-state entry leaves a command with response beats on offer with ready low. After the clear and the start of the next training the port takes it, it is counted as owed, and its response is passed to the engine's first probe, so every later probe result is one late and a wrong word is written with no error.
+     - A command that a stop (a step limit or safe-state entry) leaves on offer is owed a stale response whenever it is taken, through a fault clear, a drain and the next job.
+     - ``rsp_held_clear`` (a gate probe held across safe-state entry, the clear and the next training, every word against the reference model)
+   * - DR-37
+     - medium
+     - A handed-over channel's gate step is applied during the job in the cycle it becomes pending, so a vote reaching +8 while an MRR of OSC_MSB is in flight moves the gate in the middle of the burst, and the corrupted count becomes the new baseline.
+     - During a job a step of a handed-over channel is applied in cycle a only if no command of the channel is on offer in a or a+1 and the channel owes no response in a-1 or a.
+     - ``gate_job_hold`` (gate votes driven to the threshold around the oscillator commands, every step in its first allowed cycle against the reference model); DFI checker assertions ``a_job_gate_step_quiet`` and ``a_job_gate_step_no_offer_next`` in every top-level run
+   * - DR-38
+     - medium
+     - A step limit in the oscillator wait of the closing pass, with no command on offer, leaves the reported channel and the reloaded defaults undefined, and a limit with an OSC_START on offer could be read as owing it a stale response.
+     - A limit in cycle t of the OSC_START commands and their wait reports channel min(n, NUM_CH-1), n being the OSC_START commands taken before t-1, and only that channel's defaults are loaded. Only a command with response beats is owed a stale response.
+     - ``train_limit_osc_wait``
+   * - DR-39
+     - medium
+     - The specification could be read either way on whether handed-over gate tracking needs ``CTRL.GATE_TRACK_EN``, so eight late samples during the closing pass at reset values moved the gate by one tap in one reading and not at all in the other.
+     - The hand-over does not enable the loop. It runs only while ``GATE_TRACK_EN`` is 1.
+     - ``gate_job_disabled`` (no move with the bit clear, one tap with it set)
+   * - DR-40
      - low
      - The section Owed responses used ``L`` for ``STEP_LIMIT`` although ``L`` is ``LANES_PER_CH`` elsewhere in the specification.
      - The latency bound is named ``SL`` there.
      - wording only, no test
-   * - DR-34
+   * - DR-41
      - high
      - A stuck ``cmd_rsp_valid`` keeps a drain open for ever, and the recovery commands that wait for it do not count that wait towards their ``STEP_LIMIT``, so the handshake never completes.
-     - Only the first ``20 * NUM_CH`` beats and taken commands of draining channels after the last entry extend the drain, so a drain ends at most ``(20 * NUM_CH + 1) * SL`` cycles after it was last entered. The filter counts them in ``drain_events_q``.
-     - ``rsp_stuck_valid`` (``cmd_rsp_valid`` held high from a give-up for longer than the bound; the drain ends ``SL`` cycles after the last counted beat cycle, every beat sets ``RSP_ERR``, the handshake completes and the set point is retrained against the reference model)
+     - Only the first ``20 * NUM_CH`` beats and taken commands of draining channels after the last entry extend the drain, so a drain ends at most ``(20 * NUM_CH + 1) * SL`` cycles after it was last entered.
+     - ``rsp_stuck_valid`` (``cmd_rsp_valid`` held high through a give-up, the drain ends and the handshake completes)
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free
