@@ -64,15 +64,23 @@ sim-run:
 	  $(SIM_RANDINIT) $(addprefix -G,$(PARAMS)) +TEST=$(NAME) +SEED=$(SEED) $(PLUSARGS)
 
 # VERILATOR BUILD AND RUN
-# Set by the caller: TB, VLT_DIR, PARAMS, C_FILES and optionally MACROS=1 for the
-# build, and NAME, SEED, RANDINIT, PLUSARGS for the run. Unknown values start random so
-# that randinit lines can choose the seed at run time.
-# The C++ of the eye search testbench took near 8 minutes to compile at the default
-# -Os and 45 s at -O0, while the runs take seconds, so the model is built at -O0.
+# Set by the caller: TB, VLT_DIR, PARAMS, C_FILES and optionally MACROS=1 and
+# VLT_USER_OPTS for the build, and NAME, SEED, RANDINIT, PLUSARGS for the run. Unknown
+# values start random so that randinit lines can choose the seed at run time.
+# The generated C++ is split into one file per group of functions and compiled with
+# VLT_BUILD_JOBS processes at VLT_OPT. An initial process of a testbench cannot be
+# split, and the largest of mrw_tb came to 80 MB of C++, so every file above VLT_BIG_KB
+# is compiled at VLT_OPT_BIG instead (tools/vlt_objects.mk). Those files hold the test
+# sequences, which take little of the run time.
 VLT_BUILD_JOBS  ?= 2
-VLT_OPTS        = --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique --x-initial-edge \
-                  -MAKEFLAGS OPT_FAST=-O0 \
-                  -j $(VLT_BUILD_JOBS)
+VLT_OPT         ?= -O2
+VLT_OPT_BIG     ?= -O0
+VLT_BIG_KB      ?= 4096
+VLT_USER_OPTS   ?=
+VLT_OPTS        = --main --exe --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+                  --x-initial-edge --skip-identical --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+                  -j $(VLT_BUILD_JOBS) $(VLT_USER_OPTS)
+VLT_MAKE_VARS   = VLT_OPT=$(VLT_OPT) VLT_OPT_BIG=$(VLT_OPT_BIG) VLT_BIG_KB=$(VLT_BIG_KB)
 VLT_RANDINIT    = $(if $(filter 1,$(RANDINIT)),+verilator+rand+reset+2,+verilator+rand+reset+0)
 
 .PHONY: vlt-build vlt-run
@@ -80,6 +88,8 @@ vlt-build:
 	@$(call require_tool,$(VERILATOR))
 	$(VERILATOR) $(VLT_OPTS) rtl/lint/verilator.vlt $(SIM_MACROS) -f $(RTL_F) -f $(TB_DIR)/$(TB).f $(C_FILES) \
 	  --top-module $(TB) $(addprefix -G,$(PARAMS)) --Mdir $(VLT_DIR) -o $(TB)
+	$(MAKE) --no-print-directory -C $(VLT_DIR) -f V$(TB).mk -f $(abspath tools/vlt_objects.mk) \
+	  -j $(VLT_BUILD_JOBS) $(VLT_MAKE_VARS)
 
 vlt-run:
 	$(VLT_DIR)/$(TB) +verilator+seed+$(SEED) $(VLT_RANDINIT) +TEST=$(NAME) +SEED=$(SEED) $(PLUSARGS)

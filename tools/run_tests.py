@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 
 import argparse
+import fcntl
+import heapq
 import os
 import re
+import signal
 import subprocess
 import sys
 import threading
-from concurrent.futures import ThreadPoolExecutor
+import time
 from dataclasses import dataclass, field
 
 NAME_RE = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
@@ -98,10 +101,6 @@ def parse_list(path, seen=None):
             # Verilator takes seed 0 as a request for a fresh random seed
             if test.vlt and test.seed == 0:
                 raise ListError(f"{where}: a vlt line needs a seed above 0 to be repeatable")
-            # The coverage runs build every vlt line without the SRAM model, so a macro
-            # line runs under the simulator only
-            if test.vlt and test.macros:
-                raise ListError(f"{where}: a macros line cannot also be a vlt line")
             key = (test_label(test), test.seed)
             if key in seen:
                 raise ListError(f"{where}: '{key[0]}' with seed {test.seed} is listed twice")
@@ -134,21 +133,138 @@ def make_env():
     return env
 
 
-def flow_make(target, variables, log_path, append, timeout):
-    command = ["make", "--no-print-directory", "-f", "tools/flow.mk", target]
+def flow_make(target, variables, log_path, append, timeout, makefile="tools/flow.mk"):
+    command = ["make", "--no-print-directory", "-f", makefile, target]
     command += [f"{key}={value}" for key, value in variables.items()]
     mode = "a" if append else "w"
     with open(log_path, mode, encoding="utf-8") as log:
         log.write("# " + " ".join(command) + "\n")
         log.flush()
+        # The whole process group is stopped at the limit, because the compilers
+        # started by make would otherwise run on.
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=make_env(),
+                                   start_new_session=True)
         try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, env=make_env(),
-                                    timeout=timeout, check=False)
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             log.write(f"\n# wall-clock limit of {timeout} s reached, run stopped\n")
             return None
-    return result.returncode
+
+
+# VERILATOR MODELS
+# One model per testbench top, parameter set and RAM build, kept in a folder that the
+# test and coverage targets share.
+def model_key(test):
+    return (test.tb, tuple(test.params), test.macros)
+
+
+def model_tag(key):
+    tb, params, macros = key
+    tag = tb if not params else tb + "_" + re.sub(r"[^A-Za-z0-9]+", "_", "_".join(params))
+    return tag + "_macros" if macros else tag
+
+
+def build_model(key, directory, common, vlt_opts, jobs, timeout):
+    """Build or bring up to date one model; returns (ok, log)."""
+    tb, params, macros = key
+    os.makedirs(directory, exist_ok=True)
+    log = directory + ".build.log"
+    if not os.path.isfile(f"{common['TB_DIR']}/{tb}.f"):
+        with open(log, "w", encoding="utf-8") as handle:
+            handle.write(f"# testbench file list {common['TB_DIR']}/{tb}.f does not exist\n")
+        return False, log
+    # Two targets may build the same model at once, so the second waits for the first
+    # and then finds every file up to date.
+    with open(directory + ".lock", "w", encoding="utf-8") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        start = time.monotonic()
+        rc = flow_make("vlt-build", {**common, "TB": tb, "VLT_DIR": directory,
+                                     "PARAMS": " ".join(params), "MACROS": "1" if macros else "",
+                                     "VLT_USER_OPTS": vlt_opts, "VLT_BUILD_JOBS": str(jobs)},
+                       log, False, timeout)
+        with open(log, "a", encoding="utf-8") as handle:
+            handle.write(f"# build ended with exit code {rc} after {time.monotonic() - start:.0f} s\n")
+    return rc == 0, log
+
+
+# RUN ORDER
+# Runs start longest first, from the times of an earlier run, so that no long run is
+# left to start last. A run with no recorded time starts before every timed run.
+def read_times(paths):
+    times = {}
+    for path in paths:
+        if not path or not os.path.isfile(path):
+            continue
+        with open(path, encoding="utf-8") as handle:
+            for raw in handle:
+                words = raw.split()
+                if len(words) == 3 and not raw.startswith("#"):
+                    try:
+                        times[(words[0], words[1])] = float(words[2])
+                    except ValueError:
+                        continue
+    return times
+
+
+def write_times(path, times, note):
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(f"# {note}\n")
+        for (label, seed), seconds in sorted(times.items(), key=lambda item: (-item[1], item[0])):
+            handle.write(f"{label} {seed} {seconds:.1f}\n")
+
+
+class LongestFirst:
+    """A pool of workers that always takes the queued job with the longest estimate."""
+
+    def __init__(self, workers):
+        self.heap = []
+        self.count = 0
+        self.pending = 0
+        self.cond = threading.Condition()
+        self.errors = []
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(max(1, workers))]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, estimate, job):
+        with self.cond:
+            heapq.heappush(self.heap, (-estimate, self.count, job))
+            self.count += 1
+            self.pending += 1
+            self.cond.notify()
+
+    def work(self):
+        while True:
+            with self.cond:
+                while not self.heap:
+                    self.cond.wait()
+                _, _, job = heapq.heappop(self.heap)
+            if job is None:
+                return
+            try:
+                job()
+            except Exception as error:  # noqa: BLE001  reported after the pool ends
+                with self.cond:
+                    self.errors.append(error)
+            with self.cond:
+                self.pending -= 1
+                self.cond.notify_all()
+
+    def join(self):
+        with self.cond:
+            while self.pending:
+                self.cond.wait()
+            for _ in self.threads:
+                heapq.heappush(self.heap, (float("inf"), self.count, None))
+                self.count += 1
+            self.cond.notify_all()
+        for thread in self.threads:
+            thread.join()
+        if self.errors:
+            raise self.errors[0]
 
 
 def judge(run, rc):
@@ -183,6 +299,10 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one run in s")
+    parser.add_argument("--models", default="build/vlt", help="folder of the Verilator models")
+    parser.add_argument("--vlt-opts", default="", help="Verilator options added to every model build")
+    parser.add_argument("--times", action="append", default=[],
+                        help="run times of an earlier run, to start the longest runs first")
     args = parser.parse_args()
 
     try:
@@ -209,34 +329,19 @@ def main():
         label = test_label(test)
         runs.append(Run(test, label, os.path.join(args.out, f"{label}_{test.seed}.log"), False))
         if test.vlt:
-            label = f"{test.name}.vlt"
+            label = f"{label}.vlt"
             runs.append(Run(test, label, os.path.join(args.out, f"{label}_{test.seed}.log"), True))
 
-    # Verilator models, one per testbench top and parameter set
+    # Verilator models, one per testbench top, parameter set and RAM build
     builds = {}
     for run in runs:
         if run.verilator:
-            key = (run.test.tb, tuple(run.test.params))
-            if key not in builds:
-                tag = run.test.tb if not run.test.params else \
-                    run.test.tb + "_" + re.sub(r"[^A-Za-z0-9]+", "_", "_".join(run.test.params))
-                builds[key] = os.path.join(args.out, "vlt", tag)
+            key = model_key(run.test)
+            builds.setdefault(key, os.path.join(os.path.normpath(args.models), model_tag(key)))
     build_ok = {}
+    times = read_times(args.times)
+    recorded = {}
     lock = threading.Lock()
-
-    def build(item):
-        (tb, params), directory = item
-        os.makedirs(directory, exist_ok=True)
-        log = directory + ".build.log"
-        if not os.path.isfile(f"{args.tb_dir}/{tb}.f"):
-            with open(log, "w", encoding="utf-8") as handle:
-                handle.write(f"# testbench file list {args.tb_dir}/{tb}.f does not exist\n")
-            rc = 1
-        else:
-            rc = flow_make("vlt-build", {**common, "TB": tb, "VLT_DIR": directory,
-                                         "PARAMS": " ".join(params)}, log, False, args.timeout)
-        with lock:
-            build_ok[(tb, params)] = (rc == 0, log)
 
     def execute(run):
         test = run.test
@@ -250,48 +355,60 @@ def main():
                 handle.write(f"# testbench file list {tb_list} does not exist\n")
             run.status, run.reason = ("XFAIL" if test.xfail else "FAIL"), f"{tb_list} missing"
             return
+        start = time.monotonic()
         if run.verilator:
-            key = (test.tb, tuple(test.params))
+            key = model_key(test)
             ok, build_log = build_ok[key]
             if not ok:
                 with open(run.log, "w", encoding="utf-8") as handle:
                     handle.write(f"# Verilator build failed, see {build_log}\n")
                 run.status, run.reason = ("XFAIL" if test.xfail else "FAIL"), "Verilator build failed"
                 return
+            # A model built with coverage writes its counts here, where the coverage
+            # target can take them instead of running the line again
+            data = os.path.splitext(run.log)[0] + ".dat"
+            if os.path.exists(data):
+                os.remove(data)
             variables["VLT_DIR"] = builds[key]
+            variables["PLUSARGS"] = " ".join(test.plusargs + [f"+verilator+coverage+file+{data}"])
             rc = flow_make("vlt-run", variables, run.log, False, args.timeout)
         else:
             rc = flow_make("sim-run", variables, run.log, False, args.timeout)
         judge(run, rc)
+        with lock:
+            recorded[(run.label, str(test.seed))] = time.monotonic() - start
+
+    def estimate(run):
+        return times.get((run.label, str(run.test.seed)), float("inf"))
 
     # A Verilator run is queued only once its model is built, so no worker sits
-    # waiting for a build while simulator runs are pending.
+    # waiting for a build while simulator runs are pending. Builds go first, since
+    # every Verilator run waits for one.
     vlt_runs = {key: [] for key in builds}
     for run in runs:
         if run.verilator:
-            vlt_runs[(run.test.tb, tuple(run.test.params))].append(run)
-    run_futures = []
+            vlt_runs[model_key(run.test)].append(run)
+    pool = LongestFirst(args.jobs)
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        def build_then_queue(key, directory):
-            build((key, directory))
-            for run in vlt_runs[key]:
-                with lock:
-                    run_futures.append(pool.submit(execute, run))
-
-        build_futures = [pool.submit(build_then_queue, key, directory)
-                         for key, directory in builds.items()]
-        for run in runs:
-            if not run.verilator:
-                with lock:
-                    run_futures.append(pool.submit(execute, run))
-        for future in build_futures:
-            future.result()
+    def build_then_queue(key):
+        ok, log = build_model(key, builds[key], common, args.vlt_opts, args.jobs, args.timeout)
         with lock:
-            pending = list(run_futures)
-        for future in pending:
-            future.result()
+            build_ok[key] = (ok, log)
+        for run in vlt_runs[key]:
+            pool.submit(estimate(run), lambda run=run: execute(run))
 
+    for key in builds:
+        pool.submit(float("inf"), lambda key=key: build_then_queue(key))
+    for run in runs:
+        if not run.verilator:
+            pool.submit(estimate(run), lambda run=run: execute(run))
+    pool.join()
+    write_times(os.path.join(args.out, "run_times.txt"), recorded,
+                f"wall time in s of each run of {args.tests}, written by tools/run_tests.py")
+
+    for key, directory in builds.items():
+        ok, log = build_ok.get(key, (False, directory + ".build.log"))
+        print(f"{'built' if ok else 'FAILED'} model {model_tag(key)}  {log}")
     passed = failed = xfailed = 0
     for run in runs:
         note = f" ({run.reason})" if run.reason and run.status in ("FAIL", "XFAIL") else ""
