@@ -74,11 +74,18 @@ lint: check-files
 	@echo "lint: clean"
 
 # SIMULATION TESTS
+# The Verilator models are built with coverage and shared with the coverage target,
+# which takes the data of the vlt runs from build/test instead of running them again.
+# Runs start longest first, by the times of the last run in the same output folder.
+VLT_MODELS        ?= $(BUILD)/vlt
+VLT_COVERAGE_OPTS ?= --coverage-line --coverage-user dv/coverage/verilator.vlt
+
 test: check-files check-sim-tool
 	@$(call require_tool,python3)
 	@$(call require_tool,$(VERILATOR))
 	python3 tools/run_tests.py --tests $(TESTS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
-	  --tb-dir $(TB_DIR) \
+	  --tb-dir $(TB_DIR) --models $(VLT_MODELS) --vlt-opts "$(VLT_COVERAGE_OPTS)" \
+	  --times $(BUILD)/test/run_times.txt \
 	  --out $(BUILD)/test --jobs $(JOBS)
 
 # ELABORATION
@@ -125,28 +132,24 @@ centering: check-files check-sim-tool
 	  --tb-dir $(TB_DIR) --out $(BUILD)/centering --jobs $(JOBS) $(CENTERING_FLAGS)
 
 # COVERAGE
-# Line, branch and cover-point coverage of the RTL under Verilator, from the builds of
-# the vlt lines of the test list. The coverage options ride on the ordinary test
-# build as a target-specific addition, so both builds keep the same settings.
-VLT_COVERAGE_OPTS ?= --coverage-line --coverage-user dv/coverage/verilator.vlt
+# Line, branch and cover-point coverage of the RTL under Verilator, over every line of
+# the test list whose testbench and parameter set has a vlt line, macro-build lines
+# included. Cover points of the checkers that are never hit fail the target unless
+# COVER_WAIVERS lists them with a reason.
 COVERAGE_EXCL     ?= dv/coverage/exclusions
-# The training-step list and the parameter-range list are left out: their full
-# trainings take from 8 to over 30 minutes each under Verilator, which would put the
-# target past the CI time limit, and the range list's macro-build lines need the SRAM
-# model, which the coverage build does not read.
-COVERAGE_FLAGS    ?= --leave-out dv/tests/train.txt --leave-out dv/tests/range.txt
+COVER_WAIVERS     ?= dv/coverage/cover_waivers
+COVERAGE_FLAGS    ?=
 
-.PHONY: coverage vlt-cov-build clean-coverage
+.PHONY: coverage clean-coverage
 coverage: check-files
 	@$(call require_tool,python3)
 	@$(call require_tool,$(VERILATOR))
 	@$(call require_tool,verilator_coverage)
 	python3 dv/scripts/coverage.py --tests $(TESTS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
-	  --tb-dir $(TB_DIR) --exclusions $(COVERAGE_EXCL) \
+	  --tb-dir $(TB_DIR) --exclusions $(COVERAGE_EXCL) --cover-waivers $(COVER_WAIVERS) \
+	  --models $(VLT_MODELS) --vlt-opts "$(VLT_COVERAGE_OPTS)" --test-out $(BUILD)/test \
+	  --times $(BUILD)/coverage/run_times.txt \
 	  --out $(BUILD)/coverage --jobs $(JOBS) $(COVERAGE_FLAGS)
-
-vlt-cov-build: VLT_OPTS += $(VLT_COVERAGE_OPTS)
-vlt-cov-build: vlt-build
 
 clean: clean-coverage
 clean-coverage:
@@ -157,4 +160,4 @@ versions: flow-versions
 	@slang --version
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab
+	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab $(VLT_MODELS)

@@ -3,10 +3,10 @@
 import argparse
 import os
 import re
-import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import threading
+import time
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tools"))
@@ -24,37 +24,15 @@ class CoverageError(Exception):
 # TEST SELECTION
 def select_runs(tests, all_builds):
     # Every testbench and parameter set with a vlt line is built once, and every line
-    # of the list that uses one of those builds runs against it.
+    # of the list that uses one of those builds runs against it. A macro-build line
+    # runs on the same build with the SRAM model, which is one more model.
+    measured = {(test.tb, tuple(test.params)) for test in tests if test.vlt or all_builds}
+    runs = [test for test in tests if (test.tb, tuple(test.params)) in measured]
     builds = {}
-    for test in tests:
-        if test.vlt or all_builds:
-            key = (test.tb, tuple(test.params))
-            if key not in builds:
-                tag = test.tb if not test.params else \
-                    test.tb + "_" + re.sub(r"[^A-Za-z0-9]+", "_", "_".join(test.params))
-                builds[key] = tag
-    runs = [test for test in tests if (test.tb, tuple(test.params)) in builds]
+    for test in runs:
+        key = run_tests.model_key(test)
+        builds.setdefault(key, run_tests.model_tag(key))
     return builds, runs
-
-
-def flow_make(makefile, target, variables, log_path, timeout):
-    command = ["make", "--no-print-directory", "-f", makefile, target]
-    command += [f"{key}={value}" for key, value in variables.items()]
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write("# " + " ".join(command) + "\n")
-        log.flush()
-        # The whole process group is stopped at the limit, because the compilers
-        # started by make would otherwise run on.
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, env=run_tests.make_env(),
-                                   start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            log.write(f"\n# wall-clock limit of {timeout} s reached, run stopped\n")
-            return None
 
 
 def passed(log_path, rc):
@@ -70,13 +48,16 @@ def passed(log_path, rc):
 def strip_hierarchy(source, target):
     # Points of one source line carry the instance path of the build they came from.
     # The path is dropped so that the unit testbenches and the top level merge onto
-    # the same points.
+    # the same points. A covergroup bin keeps it, because there it names the
+    # coverpoint and bin and holds no instance.
     with open(source, encoding="latin-1") as handle:
         text = handle.read()
     if "C '" not in text:
         raise CoverageError(f"{source} holds no coverage point")
+    lines = [line if "\x01t\x02covergroup" in line else HIER_KEY.sub("", line)
+             for line in text.splitlines(keepends=True)]
     with open(target, "w", encoding="latin-1") as handle:
-        handle.write(HIER_KEY.sub("", text))
+        handle.write("".join(lines))
 
 
 def has_points(path):
@@ -190,6 +171,34 @@ def excluded(entries, path, line, kind):
     return hit
 
 
+# COVER POINTS
+def cover_name(fields):
+    """Name of a user point: a cover property by its label, a covergroup bin by
+    covergroup, coverpoint and bin."""
+    if fields["t"] == "covergroup":
+        group = fields.get("page", "").split("/", 1)[-1]
+        return f"{fields['f']}:{group}.{fields.get('h', fields.get('bin', fields['l']))}"
+    return f"{fields['f']}:{fields.get('o') or fields['l']}"
+
+
+def read_cover_waivers(path):
+    waivers = {}
+    with open(path, encoding="utf-8") as handle:
+        for line_no, raw in enumerate(handle, start=1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            words = text.split(None, 1)
+            if ":" not in words[0]:
+                raise CoverageError(f"{path}:{line_no}: expected '<file>:<cover name> <reason>'")
+            if len(words) < 2 or len(words[1].split()) < 3:
+                raise CoverageError(f"{path}:{line_no}: cover waiver without a reason")
+            if words[0] in waivers:
+                raise CoverageError(f"{path}:{line_no}: {words[0]} is waived twice")
+            waivers[words[0]] = {"where": f"{path}:{line_no}", "reason": words[1]}
+    return waivers
+
+
 # RTL FILES
 def files_read(model_dir, tb):
     # Source files Verilator read for one model, from the list it keeps for make
@@ -231,88 +240,119 @@ def main():
     parser.add_argument("--rtl-f", default="rtl/mrw.f")
     parser.add_argument("--tb-dir", default="dv")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
-    parser.add_argument("--makefile", default="Makefile", help="makefile holding vlt-cov-build and vlt-run")
+    parser.add_argument("--cover-waivers", default="dv/coverage/cover_waivers")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one build or run in s")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
-    parser.add_argument("--reuse-builds", action="store_true",
-                        help="run against a model left in the output folder instead of building it again")
-    parser.add_argument("--leave-out", action="append", default=[],
-                        help="a test list whose lines are not run for coverage")
+    parser.add_argument("--models", default="build/vlt", help="folder of the Verilator models, shared with make test")
+    parser.add_argument("--vlt-opts", default="--coverage-line --coverage-user dv/coverage/verilator.vlt",
+                        help="Verilator options of every model build")
+    parser.add_argument("--test-out", default="",
+                        help="output folder of make test, whose vlt runs on the same models are taken as they are")
+    parser.add_argument("--times", action="append", default=[],
+                        help="run times of an earlier run, to start the longest runs first")
     parser.add_argument("--all-builds", action="store_true",
                         help="also build the parameter sets that have no vlt line")
     args = parser.parse_args()
 
     try:
-        for path in (args.tests, args.rtl_f, args.exclusions, args.makefile):
+        for path in (args.tests, args.rtl_f, args.exclusions, args.cover_waivers):
             if not os.path.isfile(path):
                 raise CoverageError(f"{path} does not exist")
         tests = run_tests.parse_list(args.tests)
-        for path in args.leave_out:
-            if not os.path.isfile(path):
-                raise CoverageError(f"{path} does not exist")
-            left_out = {(test.name, test.seed) for test in run_tests.parse_list(path)}
-            tests = [test for test in tests if (test.name, test.seed) not in left_out]
         c_files = run_tests.read_c_files(args.c_list)
         exclusions = read_exclusions(args.exclusions)
+        waivers = read_cover_waivers(args.cover_waivers)
         rtl = rtl_files(args.rtl_f)
     except (CoverageError, run_tests.ListError, OSError) as error:
         print(f"coverage: error: {error}", file=sys.stderr)
         return 2
 
     out = os.path.abspath(args.out)
-    for folder in ("vlt", "runs", "data"):
+    for folder in ("runs", "data"):
         os.makedirs(os.path.join(out, folder), exist_ok=True)
     builds, runs = select_runs(tests, args.all_builds)
     if not runs:
         print("coverage: error: no test line has a vlt build", file=sys.stderr)
         return 2
     common = {"RTL_F": args.rtl_f, "TB_DIR": args.tb_dir, "C_FILES": " ".join(c_files)}
-
-    # BUILD, ONE MODEL PER TESTBENCH AND PARAMETER SET
-    # The top-level build is the long one, so every build may use every job.
-    build_jobs = max(1, args.jobs)
-
-    def build(item):
-        (tb, params), tag = item
-        log = os.path.join(out, "vlt", tag + ".build.log")
-        if args.reuse_builds and os.path.isfile(os.path.join(out, "vlt", tag, tb)):
-            return (tb, params), True, log + " (model reused)"
-        rc = flow_make(args.makefile, "vlt-cov-build",
-                       {**common, "TB": tb, "PARAMS": " ".join(params),
-                        "VLT_DIR": os.path.join(out, "vlt", tag), "VLT_BUILD_JOBS": str(build_jobs)},
-                       log, args.timeout)
-        return (tb, params), rc == 0, log
-
-    with ThreadPoolExecutor(max_workers=max(1, len(builds))) as pool:
-        build_ok = {}
-        for key, ok, log in pool.map(build, builds.items()):
-            build_ok[key] = ok
-            print(f"{'built' if ok else 'FAILED'} {builds[key]}  {log}")
-    if not all(build_ok.values()):
-        print("coverage: error: a coverage build failed", file=sys.stderr)
-        return 1
+    models = os.path.normpath(args.models)
+    times = run_tests.read_times(args.times)
+    recorded = {}
+    lock = threading.Lock()
 
     # RUNS
+    # Each model is built, or found up to date, in the folder that make test uses. A
+    # vlt line whose test run passed on the current model is taken from that run.
+    def reused(test, key):
+        if not args.test_out or not test.vlt:
+            return None
+        label = f"{run_tests.test_label(test)}.vlt_{test.seed}"
+        log = os.path.join(args.test_out, label + ".log")
+        data = os.path.join(args.test_out, label + ".dat")
+        model = os.path.join(models, builds[key], test.tb)
+        if not (os.path.isfile(log) and os.path.isfile(data) and os.path.isfile(model)):
+            return None
+        if os.path.getmtime(data) < os.path.getmtime(model) or not passed(log, 0):
+            return None
+        return log, data
+
     def execute(test):
-        key = (test.tb, tuple(test.params))
+        key = run_tests.model_key(test)
         label = f"{builds[key]}.{test.name}_{test.seed}"
+        earlier = reused(test, key)
+        if earlier:
+            log, data = earlier
+            return test, label, True, log + " (make test run)", data
         log = os.path.join(out, "runs", label + ".log")
         data = os.path.join(out, "runs", label + ".dat")
         if os.path.exists(data):
             os.remove(data)
-        rc = flow_make(args.makefile, "vlt-run",
-                       {**common, "TB": test.tb, "NAME": test.name, "SEED": str(test.seed),
-                        "RANDINIT": "1" if test.randinit else "",
-                        "PLUSARGS": " ".join(test.plusargs + [f"+verilator+coverage+file+{data}"]),
-                        "VLT_DIR": os.path.join(out, "vlt", builds[key])},
-                       log, args.timeout)
+        start = time.monotonic()
+        rc = run_tests.flow_make("vlt-run",
+                                 {**common, "TB": test.tb, "NAME": test.name, "SEED": str(test.seed),
+                                  "RANDINIT": "1" if test.randinit else "",
+                                  "PLUSARGS": " ".join(test.plusargs + [f"+verilator+coverage+file+{data}"]),
+                                  "VLT_DIR": os.path.join(models, builds[key])},
+                                 log, False, args.timeout)
+        with lock:
+            recorded[(label, str(test.seed))] = time.monotonic() - start
         return test, label, passed(log, rc) and os.path.isfile(data), log, data
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(execute, runs))
+    build_ok = {}
+    results = []
+    pool = run_tests.LongestFirst(args.jobs)
+
+    def build_then_queue(key):
+        ok, log = run_tests.build_model(key, os.path.join(models, builds[key]), common, args.vlt_opts,
+                                        args.jobs, args.timeout)
+        with lock:
+            build_ok[key] = ok
+            print(f"{'built' if ok else 'FAILED'} {builds[key]}  {log}", flush=True)
+        if not ok:
+            return
+        for test in runs:
+            if run_tests.model_key(test) == key:
+                label = f"{builds[key]}.{test.name}_{test.seed}"
+
+                def job(test=test):
+                    result = execute(test)
+                    with lock:
+                        results.append(result)
+                pool.submit(times.get((label, str(test.seed)), float("inf")), job)
+
+    for key in builds:
+        pool.submit(float("inf"), lambda key=key: build_then_queue(key))
+    pool.join()
+    run_tests.write_times(os.path.join(out, "run_times.txt"), recorded,
+                          "wall time in s of each coverage run, written by dv/scripts/coverage.py")
+    if not all(build_ok.values()):
+        print("coverage: error: a coverage build failed", file=sys.stderr)
+        return 1
+    order = {id(test): index for index, test in enumerate(runs)}
+    results.sort(key=lambda result: order[id(result[0])])
 
     # A testbench that instantiates no RTL (the model self-test) writes a data file without
     # points, so such a run counts by its pass rule only and is left out of the merge.
@@ -363,8 +403,8 @@ def main():
         return 1
 
     read = set()
-    for (tb, _), tag in builds.items():
-        read |= files_read(os.path.join(out, "vlt", tag), tb)
+    for (tb, _, _), tag in builds.items():
+        read |= files_read(os.path.join(models, tag), tb)
 
     # FIGURES PER MODULE
     rows = []
@@ -415,15 +455,32 @@ def main():
                   f"   {totals[2]:12}/{totals[3]:<6} {fmt(branch_total)}")
 
     # COVER POINTS OF THE CHECKERS
+    # Every cover property and covergroup bin is one point, summed over the runs and
+    # instances. A point without a hit fails the target unless it is waived.
     covers = {}
+    lines_of = {}
     for fields, count in points:
-        if fields["t"] == "user":
-            name = f"{fields['f']}:{fields['l']} {fields.get('o', '')}".strip()
+        if fields["t"] in ("user", "covergroup"):
+            name = cover_name(fields)
             covers[name] = covers.get(name, 0) + count
+            lines_of[name] = fields["l"]
     report.append("")
-    report.append("cover point                                            hits")
+    report.append(f"cover point{'':59} hits")
     for name, count in sorted(covers.items()):
-        report.append(f"{name:50} {count:10}")
+        report.append(f"{name:70} {count:10}")
+    not_hit = [name for name, count in sorted(covers.items()) if count == 0]
+    waived = [name for name in not_hit if name in waivers]
+    unwaived = [name for name in not_hit if name not in waivers]
+    report.append("")
+    report.append(f"cover points: {len(covers) - len(not_hit)} of {len(covers)} hit, "
+                  f"{len(waived)} not hit and waived, {len(unwaived)} not hit")
+    for name in not_hit:
+        note = f"waived ({waivers[name]['where']}): {waivers[name]['reason']}" if name in waivers else "not waived"
+        report.append(f"not hit: {name} (line {lines_of[name]}), {note}")
+    stale = [name for name in waivers if covers.get(name, 0) > 0 or name not in covers]
+    for name in stale:
+        why = "was hit" if name in covers else "names no cover point"
+        report.append(f"error: cover waiver {waivers[name]['where']} for {name} {why}")
 
     unused = [entry for entry in exclusions if not entry["used"]]
     for entry in unused:
@@ -447,7 +504,9 @@ def main():
             failures.append(f"branch coverage {branch_total:.2f}% is below {args.min_branch}%")
     if not covers:
         failures.append("no cover point was found in the merged data")
-    failures += [f"cover point {name} was never hit" for name, count in covers.items() if count == 0]
+    failures += [f"cover point {name} was never hit and is not waived" for name in unwaived]
+    if stale:
+        failures.append("a cover waiver names a point that was hit or does not exist")
     if unused:
         failures.append("an exclusion matches nothing")
     failures += [f"{name} is in no coverage model" for name in unmeasured]
