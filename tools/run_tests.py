@@ -378,8 +378,10 @@ def main():
         with lock:
             recorded[(run.label, str(test.seed))] = time.monotonic() - start
 
+    # With no recorded time a Verilator run goes ahead of a simulator run, because the
+    # Verilator runs were the long ones.
     def estimate(run):
-        return times.get((run.label, str(run.test.seed)), float("inf"))
+        return times.get((run.label, str(run.test.seed)), float("inf") if run.verilator else 1e9)
 
     # A Verilator run is queued only once its model is built, so no worker sits
     # waiting for a build while simulator runs are pending. Builds go first, since
