@@ -68,19 +68,19 @@ sim-run:
 # VLT_USER_OPTS for the build, and NAME, SEED, RANDINIT, PLUSARGS for the run. Unknown
 # values start random so that randinit lines can choose the seed at run time.
 # The generated C++ is split into one file per group of functions and compiled with
-# VLT_BUILD_JOBS processes at VLT_OPT. An initial process of a testbench cannot be
-# split, and the largest of mrw_tb came to 80 MB of C++, so every file above VLT_BIG_KB
-# is compiled at VLT_OPT_BIG instead (tools/vlt_objects.mk). Those files hold the test
-# sequences, which take little of the run time.
+# VLT_BUILD_JOBS processes at VLT_OPT. A timed initial process of a testbench becomes
+# one coroutine that Verilator cannot split, and the main process of mrw_tb came to
+# 80 MB of C++, so every file that holds a coroutine is compiled at VLT_OPT_PROCESS
+# instead (tools/vlt_objects.mk). Those files hold the test sequences, while the
+# design and the scheduler stay at VLT_OPT.
 VLT_BUILD_JOBS  ?= 2
 VLT_OPT         ?= -O2
-VLT_OPT_BIG     ?= -O0
-VLT_BIG_KB      ?= 4096
+VLT_OPT_PROCESS ?= -O0
 VLT_USER_OPTS   ?=
 VLT_OPTS        = --main --exe --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-                  --x-initial-edge --skip-identical --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
-                  -j $(VLT_BUILD_JOBS) $(VLT_USER_OPTS)
-VLT_MAKE_VARS   = VLT_OPT=$(VLT_OPT) VLT_OPT_BIG=$(VLT_OPT_BIG) VLT_BIG_KB=$(VLT_BIG_KB)
+                  --x-initial-edge --skip-identical --output-split 20000 --output-split-cfuncs 2000 \
+                  --output-groups 0 -j $(VLT_BUILD_JOBS) $(VLT_USER_OPTS)
+VLT_MAKE_VARS   = VLT_OPT=$(VLT_OPT) VLT_OPT_PROCESS=$(VLT_OPT_PROCESS)
 VLT_RANDINIT    = $(if $(filter 1,$(RANDINIT)),+verilator+rand+reset+2,+verilator+rand+reset+0)
 
 .PHONY: vlt-build vlt-run
