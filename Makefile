@@ -140,7 +140,7 @@ COVERAGE_EXCL     ?= dv/coverage/exclusions
 COVER_WAIVERS     ?= dv/coverage/cover_waivers
 COVERAGE_FLAGS    ?=
 
-.PHONY: coverage clean-coverage
+.PHONY: coverage coverage-models clean-coverage
 coverage: check-files
 	@$(call require_tool,python3)
 	@$(call require_tool,$(VERILATOR))
@@ -150,6 +150,15 @@ coverage: check-files
 	  --models $(VLT_MODELS) --vlt-opts "$(VLT_COVERAGE_OPTS)" --test-out $(BUILD)/test \
 	  --times $(BUILD)/coverage/run_times.txt \
 	  --out $(BUILD)/coverage --jobs $(JOBS) $(COVERAGE_FLAGS)
+
+# The models alone, so that CI can build them beside the test target
+coverage-models: check-files
+	@$(call require_tool,python3)
+	@$(call require_tool,$(VERILATOR))
+	python3 dv/scripts/coverage.py --tests $(TESTS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
+	  --tb-dir $(TB_DIR) --exclusions $(COVERAGE_EXCL) --cover-waivers $(COVER_WAIVERS) \
+	  --models $(VLT_MODELS) --vlt-opts "$(VLT_COVERAGE_OPTS)" --out $(BUILD)/coverage \
+	  --jobs $(JOBS) --build-only
 
 clean: clean-coverage
 clean-coverage:

@@ -253,6 +253,8 @@ def main():
                         help="output folder of make test, whose vlt runs on the same models are taken as they are")
     parser.add_argument("--times", action="append", default=[],
                         help="run times of an earlier run, to start the longest runs first")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the models and stop, so that a later run finds them up to date")
     parser.add_argument("--all-builds", action="store_true",
                         help="also build the parameter sets that have no vlt line")
     args = parser.parse_args()
@@ -331,7 +333,7 @@ def main():
         with lock:
             build_ok[key] = ok
             print(f"{'built' if ok else 'FAILED'} {builds[key]}  {log}", flush=True)
-        if not ok:
+        if not ok or args.build_only:
             return
         for test in runs:
             if run_tests.model_key(test) == key:
@@ -351,6 +353,9 @@ def main():
     if not all(build_ok.values()):
         print("coverage: error: a coverage build failed", file=sys.stderr)
         return 1
+    if args.build_only:
+        print(f"coverage: {len(builds)} models built or up to date")
+        return 0
     order = {id(test): index for index, test in enumerate(runs)}
     results.sort(key=lambda result: order[id(result[0])])
 
