@@ -11,21 +11,34 @@ counted in the same run, and each must be hit at least once.
 How it runs
 -----------
 
-``make coverage`` builds one Verilator model for every testbench and
-parameter set that has a ``vlt`` line in the test list. The models are the
-ordinary test builds with ``--coverage-line --coverage-user`` added. Line
-points in the testbench and checkers are switched off by a configuration file
-(``dv/coverage/verilator.vlt``), because only the RTL is measured and the
-top-level model is large.
+``make coverage`` uses one Verilator model for every testbench and parameter
+set that has a ``vlt`` line in the test list, and a second model of that set
+with the SRAM macro model (``rtl/sim/fakeram7_256x32.sv`` and the define
+``MRW_MACROS``) when the list holds a ``macros`` line for it. Every line of the
+list that uses one of these models is run against it, ``vlt`` or not, the
+training-step and parameter-range lists included.
 
-Every line of the test list that uses one of these models is then run against
-it, ``vlt`` or not. A run counts only when it passes by the rule of
-``make test``. A failing ``vlt`` line fails the target, because the data set
-would be incomplete. A line without ``vlt`` that fails under Verilator is
-reported as ``SKIP`` and left out. The data files are merged with
-``verilator_coverage`` after the instance path is stripped from every point,
-so the eye search unit testbench and the top level add up on the same source
-lines.
+The models are those of ``make test``. Every Verilator model is built with
+``--coverage-line --coverage-user`` into ``build/vlt``, so the two targets
+share one build, and each ``vlt`` run of ``make test`` writes its counts next
+to its log. The coverage target takes those counts as they are when the run
+passed and its data file is newer than the model, and runs only the other
+lines. A second build of a model that is up to date takes a few seconds,
+because Verilator skips identical output and make finds every object current.
+Line points in the testbench and checkers are switched off by a
+configuration file (``dv/coverage/verilator.vlt``), because only the RTL is
+measured and the top-level model is large.
+
+A run counts only when it passes by the rule of ``make test``. A failing
+``vlt`` line fails the target, because the data set would be incomplete. A
+line without ``vlt`` that fails under Verilator is reported as ``SKIP`` and
+left out. The data files are merged with ``verilator_coverage`` after the
+instance path is stripped from every line and branch point, so the eye search
+unit testbench and the top level add up on the same source lines.
+
+Runs start longest first, by the times of the last run in the same output
+folder (``run_times.txt``), and a run with no recorded time starts before
+every timed one.
 
 Lines with ``randinit`` start from Verilator's randomized reset, drawn from
 the line's seed (``+verilator+rand+reset+2`` and ``+verilator+seed``). It
@@ -60,16 +73,37 @@ File                Contents
                     marked ``%000000``
 ``merged.info``     the merged data in lcov form
 ``runs/``           one log and one data file per run
+``run_times.txt``   wall time of each run, read by the next run
 =================== ==========================================================
 
 Note that an annotated file starts with one header line, so its line numbers
 are one above those of the source.
 
 The target fails when the line or branch total is below 90%, when a cover
-point has no hit, when an exclusion matches no point, when a file of
-``rtl/mrw.f`` was read by no model, or when a figure or record cannot be
-parsed. A file that a model read but that produced no point
-(``mrw_train_engine``) is listed as such.
+point has no hit and no waiver, when an exclusion or a waiver matches no
+point, when a waived point was hit, when a file of ``rtl/mrw.f`` was read by
+no model, or when a figure or record cannot be parsed. A file that a model
+read but that produced no point (``mrw_train_engine``) is listed as such.
+
+Cover points
+------------
+
+Every cover property of the bound checkers and every bin of a covergroup is
+one point, summed over all runs and instances. A cover property is named by
+its file and label (``dv/checkers/mrw_apb_chk.sv:c_shadow_access``), a
+covergroup bin by its file and ``<covergroup>.<coverpoint>.<bin>``. The
+summary lists each point with its count, and then every point that was not
+hit, with its waiver if it has one.
+
+A point that is never hit fails the target unless ``dv/coverage/cover_waivers``
+lists it, one point a line, as the point's name followed by the reason:
+
+::
+
+    dv/checkers/mrw_dfi_chk.sv:c_phyupd_timeout  no test withholds the phyupd acknowledge yet
+
+The reason must have at least three words. The file holds no waiver at
+present.
 
 Exclusions
 ----------
@@ -106,19 +140,70 @@ measured at all.
 The SRAM macro model (``rtl/sim``) is not measured, because the coverage
 models use the default build with flop RAMs.
 
+Build and run times
+-------------------
+
+A full training took 8 to over 30 minutes under Verilator when every model was
+compiled at ``-O0``, against seconds in the simulator. The models are now
+compiled at ``-O2``, except the C++ files above 4 MB, which stay at ``-O0``.
+Those files hold the initial processes of the testbenches, which Verilator
+cannot split, and they set the compile time: the main process of ``mrw_tb``
+alone is 80 MB of C++. The build options are listed in ``tools/README.rst``.
+
+The figures below were taken on the eight-core machine while other jobs shared
+it (load average 30 to 70), so every wall time is pessimistic. The model
+figures come from the first form of the rule, in which the files above 4 MB
+were compiled at ``-O0`` and the slow files at ``-O2``. The present rule
+(every file that holds a coroutine at ``-O0``, slow files not optimised) has
+not been timed.
+
+========================================== =================================== ===========================================
+Measured                                   Figure                              Command or target
+========================================== =================================== ===========================================
+``train_time`` seed 1, simulator, compile  8.2 s wall, 14.2 s processor        ``make -f tools/flow.mk sim-run TB=mrw_tb
+and run                                                                        NAME=train_time SEED=1`` with the C files
+``train_time`` seed 1, Verilator run on    141 s wall, 71 s processor          ``make -f tools/flow.mk vlt-run TB=mrw_tb
+the ``-O2`` model with coverage                                                NAME=train_time SEED=1``
+``train_osc`` seed 1 (every step),         25 s wall                           ``make test JOBS=8``
+Verilator
+``train_full`` seed 26 (``+PASSES=3``),    124 s wall                          ``make coverage JOBS=8``
+Verilator
+Full training, Verilator at ``-O0``        8 to over 30 min                    earlier ``make coverage`` runs
+``mrw_tb`` model, 8 jobs                   2122 s                              ``make test JOBS=8``
+``mrw_eye_tb`` model, 8 jobs               657 s (631 s at TAPS_PER_UI 100)    ``make test JOBS=8``
+``mrw_secded_tb`` and self-test models     119 s and 42 s                      ``make test JOBS=8``
+``mrw_tb`` model, every file at ``-O2``,   stopped after 9 min, four largest   ``make -f tools/flow.mk vlt-build``
+4 jobs                                     files still compiling
+``mrw_tb`` model, the former ``-O0``       stopped after 45 min, two files     the former ``vlt-build``
+build, 2 jobs                              still compiling
+``make test``                              2270 s, 323 passed, 0 failed,       ``make test JOBS=8``
+                                           4 expected failures
+========================================== =================================== ===========================================
+
+The 270 simulator runs of ``make test`` had all ended 1023 s after the start,
+while the ``mrw_tb`` model was still compiling, so the test target now waits
+on that one build. Its two largest files (96 MB and 52 MB with coverage on)
+took the last 20 minutes of it at ``-O0``. Note that the two simulators draw
+different channels from the same seed, so ``train_time`` seed 1 trains for
+215,113 DFI cycles in the simulator and 266,537 under Verilator.
+
+The models are built with coverage on because one build then serves both
+targets. The cost of the coverage counters to the run time was not measured
+against a model without them.
+
 Results
 -------
 
-The figures below come from 120 runs on the coverage models of commit
-6452af5 (``make coverage`` with ``TESTS`` set to the test
-list without its ``include`` of ``dv/tests/train.txt`` and
-``COVERAGE_FLAGS=--reuse-builds``). The training-step lines were left out
-because they did not finish in the time available. Every run passed under
-Verilator, the fault-injection and ``randinit`` lines included. The merge
-step of that run stopped on the model self-test's data file, which holds no
-point. The figures were then merged from the same data files with the
-script's own functions, and the script now leaves such a file out. They are
-therefore not the full figure of the test list.
+The figures below predate the present form of the target. They come from 120
+runs on the coverage models of commit 6452af5 (``make coverage`` with ``TESTS``
+set to the test list without its ``include`` of ``dv/tests/train.txt`` and
+``COVERAGE_FLAGS=--reuse-builds``), so the training-step and parameter-range
+lists are not in them. Every run passed under Verilator, the fault-injection
+and ``randinit`` lines included. The merge step of that run stopped on the
+model self-test's data file, which holds no point. The figures were then merged
+from the same data files with the script's own functions, and the script now
+leaves such a file out. No run of ``make coverage`` over every list has
+finished yet.
 
 ==================== ======== ==========
 Unit                 Lines %  Branches %
@@ -201,15 +286,22 @@ Line numbers below are source line numbers, as in ``uncovered.txt``.
 Known issues
 ------------
 
+* No run of ``make coverage`` over every list has finished, so the line,
+  branch and cover-point figures of this state are not known, and neither is
+  whether the full trainings and the macro-build lines pass under the ``-O2``
+  models.
 * The top-level coverage model is large. Its largest C++ file was 111 MB
-  when measured, and an earlier attempt with the testbench points still on
-  (167 MB) was stopped by the kernel when the machine ran out of memory.
-  One run of ``make coverage`` took 16 min 45 s on a loaded machine, against
-  the 10 min aim. The run above took 7 min 25 s.
+  when measured with every file in one group, and an earlier attempt with the
+  testbench points still on (167 MB) was stopped by the kernel when the
+  machine ran out of memory. A build now runs as many compiler processes as
+  there are jobs, and each of the largest takes 1 to 2 GB.
 * The fault-injection lines and the ``randinit`` lines of the default build
   carry ``vlt`` and count towards coverage. Their lines at other parameter
   sets stay simulator-only, because each parameter set is one more model
   build.
 * The parameter sets without a ``vlt`` line (for example
-  ``-GNUM_CH=4 -GLANES_PER_CH=4``) are not measured. ``--all-builds`` builds
-  them too, at about one more model build each.
+  ``-GNUM_CH=4 -GLANES_PER_CH=4``) are not measured, and neither are the
+  macro-build lines at those sets. ``--all-builds`` builds them too, at about
+  one more model build each.
+* Every Verilator model is built with coverage counting on. Its cost to the
+  run time of ``make test`` was not measured against a model without it.

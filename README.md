@@ -91,20 +91,30 @@ drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
 ```
 make lint       # Verilator -Wall and slang: default build, macro build, four parameter corners
 make test       # every line of dv/tests/tests.txt (and the lists it includes) in the simulator,
-                # `vlt` lines also in Verilator
+                # `vlt` lines also in Verilator, on the shared models in build/vlt
 make elab       # synthesis lint: no latch, loop, undriven or multiply driven net
 make all        # the three above
 make formal     # SymbiYosys proofs of the invariants (dv/formal)
 make mutants    # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy of rtl/
 make coverage   # line and branch coverage of the RTL under Verilator, 90% each, over every
-                # list but the training-step and parameter-range lists
+                # list, and the checkers' cover points, each hit or waived
+make coverage-models  # only the Verilator models of make coverage
 make centering  # trained centres of 200 seeded channels against the true eye centres
 make synth      # synthesis and timing of the default build at the ASAP7 slow corner
 ```
 
-CI runs `.ci/run`, which calls `make all formal mutants coverage centering` and ends
-with the test summary line. The centring statistic has a target of its own because its
-100 runs take about 25 minutes of processor time, too long for `make test`.
+The Verilator models are built once, with coverage counting on, into `build/vlt`.
+`make test` runs the `vlt` lines on them and keeps their counts, and `make coverage`
+reuses both and runs only the remaining lines. Runs start longest first, by the times
+of the previous run in the same output folder.
+
+CI runs `.ci/run` on a clean clone. It runs `make all coverage` beside
+`make coverage-models formal mutants centering`, prints the log of each once both
+have ended, and ends with the test summary line. `make coverage-models` builds the
+models that only the coverage target uses (the macro build of the top level) while
+the test target runs. The centring statistic has a target of its own
+because its 100 runs take about 25 minutes of processor time, too long for
+`make test`.
 
 The tools that run each step, their versions and their command lines are
 described in `tools/README.rst`.
@@ -122,7 +132,8 @@ unless stated.
 | Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst for engine and response-filter upsets, 3 for store flips | `make test` (`fault_*` lines) |
 | Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -47.5 ps worst, 75 failing endpoints (missed, see known issues) | `make synth` |
 | Cells and area of the default build | | 112,605 cells (17,278 registers), 17,480 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
-| RTL line and branch coverage | 90% each | 95.98% of lines, 96.99% of branches over every list but the training-step and parameter-range lists (exclusions in `dv/coverage/exclusions`) | `make coverage` |
+| RTL line and branch coverage | 90% each, over every list | not measured over every list yet: `make coverage JOBS=8` did not finish in the time available (see `doc/coverage.rst`). Before the training-step and parameter-range lists were added: 95.98% of lines, 96.99% of branches | `make coverage` |
+| CI time, clean clone on eight cores | under 45 minutes (hard limit 120) | not measured as a whole. `make test JOBS=8` took 37.8 minutes (323 passed, 0 failed, 4 expected failures), 35 of them in the top-level Verilator build, on the shared machine at load 30 to 70, so the figure is pessimistic. Estimate: lane `make all coverage` about 60 minutes (test 38, coverage runs about 20, lint and elab a few), the other lane within it (mutants 7 and centring 15 at the last landing, formal not measured), so the 45-minute target is not shown to be met. The last landing before the change took 76 minutes | `make test`, `.ci/run` |
 | Invariants proved | four invariants | lockstep (bounded, depth 14), window (k-induction), decode and poisoned words (bounded, depth 10), drift step (unbounded), delta size (bounded, depth 7), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor; M34 left the table when its line was rewritten | `make mutants` |
 | Test suite | all pass | 270 lines, 327 runs with the Verilator ones: 323 passed, 4 expected failures (`drift_residual` seeds 2, 3, 5 and `rate_switch` seed 2, see known issues) | `make test` |
@@ -163,11 +174,9 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
   are checked in simulation only.
 - Mutants M41 and M44 are waived (the most allowed), each with its reason in
   `dv/mutants/dispositions.tsv`; no equivalence proof was run for either.
-- The coverage figure leaves out the training-step and parameter-range lists
-  (`dv/tests/train.txt`, `dv/tests/range.txt`): full trainings take 8 to over 30
-  minutes each under Verilator, and the macro-build lines need the SRAM model, which
-  the coverage build does not read. Training reaches coverage only through the
-  single-step lines and the shorter trainings of the other lists.
+- `make coverage` now runs the training-step and parameter-range lists, with the
+  macro-build lines on a model that reads the SRAM model, but no full run of it has
+  finished yet, so the coverage figure over every list is not known.
 - The reference model does not model step-limit stops or safe-state aborts inside a
   training job.
 - Gate steps never raise a phyupd request; without oscillator tracking they wait for a
@@ -180,8 +189,12 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
 - The eye-search unit testbench drives coarse steps of up to 255 taps, so the two-UI
   step of the closing pass at TAPS_PER_UI 256 runs only in top-level trainings.
 - `mrw_train_seq.sv` is about 950 lines, above the 600-line guide for one module.
-- The test target runs far beyond its ten-minute aim, mostly in the Verilator runs of
-  the top-level testbench and the full trainings.
+- `make all` is still far beyond its ten-minute aim. Full trainings under Verilator
+  now take 25 s to about 2 minutes instead of 8 to over 30, but `make test JOBS=8`
+  took 37.8 minutes on the shared machine, 35 of them compiling the top-level
+  Verilator model, whose testbench processes come to over 200 MB of C++ that Verilator
+  cannot split (`doc/coverage.rst`). The present compile rule, with every
+  testbench process at -O0 and the slow files unoptimised, has not been timed.
 - The SRAM macro's timing model is characterised at 0.7 V and 25 C, not at the slow corner.
 - `make pnr`, equivalence of a routed netlist and the gate-level test are not run yet.
 
