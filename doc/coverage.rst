@@ -151,36 +151,31 @@ cannot split, and they set the compile time: the main process of ``mrw_tb``
 alone is 80 MB of C++. The build options are listed in ``tools/README.rst``.
 
 The figures below were taken on the eight-core machine while other jobs shared
-it (load average 30 to 70), so every wall time is pessimistic. The model
+it, at a load average of 30 to 70 except the simulator run (about 3), so the
+wall times are pessimistic. The model
 figures come from the first form of the rule, in which the files above 4 MB
 were compiled at ``-O0`` and the slow files at ``-O2``. The present rule
 (every file that holds a coroutine at ``-O0``, slow files not optimised) has
 not been timed.
 
-========================================== =================================== ===========================================
-Measured                                   Figure                              Command or target
-========================================== =================================== ===========================================
-``train_time`` seed 1, simulator, compile  8.2 s wall, 14.2 s processor        ``make -f tools/flow.mk sim-run TB=mrw_tb
-and run                                                                        NAME=train_time SEED=1`` with the C files
-``train_time`` seed 1, Verilator run on    141 s wall, 71 s processor          ``make -f tools/flow.mk vlt-run TB=mrw_tb
-the ``-O2`` model with coverage                                                NAME=train_time SEED=1``
-``train_osc`` seed 1 (every step),         25 s wall                           ``make test JOBS=8``
-Verilator
-``train_full`` seed 26 (``+PASSES=3``),    124 s wall                          ``make coverage JOBS=8``
-Verilator
-Full training, Verilator at ``-O0``        8 to over 30 min                    earlier ``make coverage`` runs
-``mrw_tb`` model, 8 jobs                   2122 s                              ``make test JOBS=8``
-``mrw_eye_tb`` model, 8 jobs               657 s (631 s at TAPS_PER_UI 100)    ``make test JOBS=8``
-``mrw_secded_tb`` and self-test models     119 s and 42 s                      ``make test JOBS=8``
-``mrw_tb`` model, every file at ``-O2``,   stopped after 9 min, four largest   ``make -f tools/flow.mk vlt-build``
-4 jobs                                     files still compiling
-``mrw_tb`` model, the former ``-O0``       stopped after 45 min, two files     the former ``vlt-build``
-build, 2 jobs                              still compiling
-``make test``                              2270 s, 323 passed, 0 failed,       ``make test JOBS=8``
-                                           4 expected failures
-========================================== =================================== ===========================================
+================================================= =============================== ==================================
+Measured                                          Figure                          Command or target
+================================================= =============================== ==================================
+``train_time`` seed 1, simulator, compile and run 8.2 s wall, 14.2 s processor    ``sim-run`` of ``tools/flow.mk``
+``train_time`` seed 1, Verilator, ``-O2`` model   141 s wall, 71 s processor      ``vlt-run`` of ``tools/flow.mk``
+``train_osc`` seed 1 (every step), Verilator      25 s wall                       ``make test JOBS=8``
+``train_full`` seed 26 (3 passes), Verilator      124 s wall                      ``make coverage JOBS=8``
+Full training, Verilator at ``-O0``               8 to over 30 min                earlier ``make coverage`` runs
+``mrw_tb`` model, 8 jobs                          2122 s                          ``make test JOBS=8``
+``mrw_eye_tb`` model, 8 jobs                      657 s, 631 s at TAPS_PER_UI 100 ``make test JOBS=8``
+``mrw_secded_tb``, self-test models               119 s, 42 s                     ``make test JOBS=8``
+``mrw_tb`` model, every file at ``-O2``           stopped at 9 min, 4 files left  ``vlt-build`` of ``tools/flow.mk``
+``mrw_tb`` model, former ``-O0`` build            stopped at 45 min, 2 files left former ``vlt-build``
+``make test``                                     2270 s                          ``make test JOBS=8``
+================================================= =============================== ==================================
 
-The 270 simulator runs of ``make test`` had all ended 1023 s after the start,
+The ``make test`` run had 323 passes, no failure and 4 expected failures.
+Its 270 simulator runs had all ended 1023 s after the start,
 while the ``mrw_tb`` model was still compiling, so the test target now waits
 on that one build. Its two largest files (96 MB and 52 MB with coverage on)
 took the last 20 minutes of it at ``-O0``. Note that the two simulators draw
