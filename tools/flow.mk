@@ -73,13 +73,16 @@ sim-run:
 # 80 MB of C++, so every file that holds a coroutine is compiled at VLT_OPT_PROCESS
 # instead (tools/vlt_objects.mk). Those files hold the test sequences, while the
 # design and the scheduler stay at VLT_OPT.
+# Verilator skips an unchanged model only when its command line is the same, so its
+# own thread count is fixed and the job count goes to the compile alone.
 VLT_BUILD_JOBS  ?= 2
+VLT_THREADS     ?= 4
 VLT_OPT         ?= -O2
 VLT_OPT_PROCESS ?= -O0
 VLT_USER_OPTS   ?=
 VLT_OPTS        = --main --exe --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
                   --x-initial-edge --skip-identical --output-split 20000 --output-split-cfuncs 2000 \
-                  --output-groups 0 -j $(VLT_BUILD_JOBS) $(VLT_USER_OPTS)
+                  --output-groups 0 -j $(VLT_THREADS) $(VLT_USER_OPTS)
 VLT_MAKE_VARS   = VLT_OPT=$(VLT_OPT) VLT_OPT_PROCESS=$(VLT_OPT_PROCESS)
 VLT_RANDINIT    = $(if $(filter 1,$(RANDINIT)),+verilator+rand+reset+2,+verilator+rand+reset+0)
 
