@@ -282,9 +282,16 @@ Known issues
 ------------
 
 * No run of ``make coverage`` over every list has finished, so the line,
-  branch and cover-point figures of this state are not known, and neither is
-  whether the full trainings and the macro-build lines pass under the ``-O2``
-  models.
+  branch and cover-point figures of this state are not known. One run
+  (``make coverage JOBS=8``, after ``make test JOBS=8``) was stopped after
+  19 minutes for lack of time. Of its 193 runs, 57 ``vlt`` runs were taken
+  from ``make test`` and 126 ran and passed, the full trainings of the
+  training-step list included. Three were still running (``rate_switch``
+  seeds 1 and 3, ``train_restore`` seed 2), and the 7 macro-build lines had
+  not started, because the macro-build model was still compiling.
+* Verilator skips an unchanged model only when its command line is the same,
+  which is why its thread count is fixed. A stray build with another job
+  count regenerated the ``mrw_tb`` model during that run.
 * The top-level coverage model is large. Its largest C++ file was 111 MB
   when measured with every file in one group, and an earlier attempt with the
   testbench points still on (167 MB) was stopped by the kernel when the

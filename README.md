@@ -132,7 +132,7 @@ unless stated.
 | Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst for engine and response-filter upsets, 3 for store flips | `make test` (`fault_*` lines) |
 | Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -47.5 ps worst, 75 failing endpoints (missed, see known issues) | `make synth` |
 | Cells and area of the default build | | 112,605 cells (17,278 registers), 17,480 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
-| RTL line and branch coverage | 90% each, over every list | not measured over every list yet: `make coverage JOBS=8` did not finish in the time available (see `doc/coverage.rst`). Before the training-step and parameter-range lists were added: 95.98% of lines, 96.99% of branches | `make coverage` |
+| RTL line and branch coverage | 90% each, over every list | not measured over every list yet: `make coverage JOBS=8` was stopped after 19 minutes with 183 of 193 runs passed (126 run, 57 taken from `make test`), 3 still running and the 7 macro-build lines waiting for their model (see `doc/coverage.rst`). Before the training-step and parameter-range lists were added: 95.98% of lines, 96.99% of branches | `make coverage` |
 | CI time, clean clone on eight cores | under 45 minutes (hard limit 120) | not measured as a whole. `make test JOBS=8` took 37.8 minutes (323 passed, 0 failed, 4 expected failures), 35 of them in the top-level Verilator build, on the shared machine at load 30 to 70, so the figure is pessimistic. Estimate: lane `make all coverage` about 60 minutes (test 38, coverage runs about 20, lint and elab a few), the other lane within it (mutants 7 and centring 15 at the last landing, formal not measured), so the 45-minute target is not shown to be met. The last landing before the change took 76 minutes | `make test`, `.ci/run` |
 | Invariants proved | four invariants | lockstep (bounded, depth 14), window (k-induction), decode and poisoned words (bounded, depth 10), drift step (unbounded), delta size (bounded, depth 7), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor; M34 left the table when its line was rewritten | `make mutants` |
@@ -176,7 +176,8 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
   `dv/mutants/dispositions.tsv`; no equivalence proof was run for either.
 - `make coverage` now runs the training-step and parameter-range lists, with the
   macro-build lines on a model that reads the SRAM model, but no full run of it has
-  finished yet, so the coverage figure over every list is not known.
+  finished yet, so the coverage figure over every list is not known. Every run that
+  ended in the one stopped attempt passed under Verilator.
 - The reference model does not model step-limit stops or safe-state aborts inside a
   training job.
 - Gate steps never raise a phyupd request; without oscillator tracking they wait for a
