@@ -108,8 +108,19 @@ A step on ``eng_drv_delta`` is taken when ``valid``,
 is bad (see Uncorrectable words). With ``gate = 0`` the step is added to the
 eight WR_DQ words and the WR_OFS word of the lane, and with ``gate = 1`` to
 the GATE word and the GATE_OFS word. Only one lane moves per cycle, so one
-shared datapath of eight delay adders and one offset adder, each with its
-encoder, serves every lane.
+shared datapath of eight delay adders and one offset adder serves every lane.
+
+The engine picks the lane from the channels whose window is open in the same
+cycle, so the lane arrives late and the datapath is built around it:
+
+* the operands are picked by an AND-OR of one-hot lane selects;
+* each delay adder encodes its three outcomes (no carry, borrow, carry) in
+  parallel with the compares that choose one, and the offset adder has one
+  encoder;
+* whether the delta changes a word, which sets its dirty bit, is found from
+  the word and the saturation flags rather than by comparing the sum. A word
+  is left as it is when the step is 0 and its tap field is below ``T``, or
+  when the add saturates at the value the word already holds.
 
 A delay word is added in split form. With ``sum = tap + step`` as a signed
 value:
