@@ -191,6 +191,7 @@ module mrw_drift_track
   logic div_now_done;
   logic [OSC_EST_W-1:0] est_now;
   logic [OSC_EST_W-1:0] est_base;
+  logic signed [DIFF_W-1:0] est_diff;
   logic [15:0] div_now_signature;
   logic [15:0] div_base_signature;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -365,7 +366,7 @@ module mrw_drift_track
     unique case (osc_q.conv)
       CONV_DIVIDE: begin
         if (div_now_done) begin
-          osc_d.diff = $signed({1'b0, est_now}) - $signed({1'b0, est_base});
+          osc_d.diff = est_diff;
           osc_d.conv = CONV_ROUND;
         end
       end
@@ -477,6 +478,22 @@ module mrw_drift_track
       .div_drift_quotient (est_base),
       .div_drift_signature(div_base_signature)
   );
+
+  // The difference is split in halves, the upper one formed for both borrows,
+  // because one ripple over the full width misses the clock.
+  localparam int unsigned EST_LOW_W = OSC_EST_W / 2;
+  localparam int unsigned EST_HIGH_W = DIFF_W - EST_LOW_W;
+
+  logic [EST_LOW_W:0] est_low;
+  logic [EST_HIGH_W-1:0] est_high;
+  logic [EST_HIGH_W-1:0] est_high_borrow;
+
+  always_comb begin
+    est_low = {1'b0, est_now[EST_LOW_W-1:0]} - {1'b0, est_base[EST_LOW_W-1:0]};
+    est_high = {1'b0, est_now[OSC_EST_W-1:EST_LOW_W]} - {1'b0, est_base[OSC_EST_W-1:EST_LOW_W]};
+    est_high_borrow = {1'b0, est_now[OSC_EST_W-1:EST_LOW_W]} + {1'b1, ~est_base[OSC_EST_W-1:EST_LOW_W]};
+    est_diff = {est_low[EST_LOW_W] ? est_high_borrow : est_high, est_low[EST_LOW_W-1:0]};
+  end
 
   // ---------------------------------------------------------------------
   // LANE OPERATIONS
