@@ -119,8 +119,9 @@ cycle, so the lane arrives late and the datapath is built around it:
   encoder;
 * whether the delta changes a word, which sets its dirty bit, is found from
   the word and the saturation flags rather than by comparing the sum. A word
-  is left as it is when the step is 0 and its tap field is below ``T``, or
-  when the add saturates at the value the word already holds.
+  is left as it is when the step is 0 (for a delay word only if its tap field
+  is below ``T``), or when the add saturates at the value the word already
+  holds.
 
 A delay word is added in split form. With ``sum = tap + step`` as a signed
 value:
