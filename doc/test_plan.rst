@@ -782,7 +782,8 @@ Tests for surviving mutants
 ---------------------------
 
 These tests were written for rows of ``dv/mutants/mutants.tsv`` that every
-earlier test let through, and run from ``dv/tests/mut.txt``. Their expected
+earlier test let through. ``table_scrub`` runs from ``dv/tests/scrub.txt``
+and ``track_abort`` from ``dv/tests/track.txt``. Their expected
 values come from the rules of *Morwong-PHY interface specification*
 (Stores, Scrubbing, Safe state, Drift tracking) and, for the retraining and
 the write steps, from the reference model.
@@ -850,10 +851,10 @@ so that the remaining injections still run. The beats consumed during the
 drain are not judged by the model in these tests.
 
 The upset table names 22 state flops, ``drain_events_q`` included, so the
-lines of ``dv/tests/review.txt`` run 22 injections and upset each flop once.
-The older lines of ``dv/tests/mut.txt`` run 19 and leave three flops out in
-each run. The second copy of the FIFO_WR finish state (``finish_twin_q``) is
-not in the table, so no single-bit upset of it is run. An upset of
+22-injection lines of ``dv/tests/rsp.txt`` upset each flop once. Its
+19-injection lines leave three flops out in each run. The second copy of the
+FIFO_WR finish state (``finish_twin_q``) is not in the table, so no
+single-bit upset of it is run. An upset of
 a stale count (for example bit 7 of ``stale_q``) before a handshake under
 the fault holds that handshake's recovery commands until the count is given
 up and drained, about twice the ``STEP_LIMIT`` of 200,000 cycles, which the
@@ -949,7 +950,7 @@ timed by filter A, hold for 200 cycles, and the gate training of every
 channel must then match the model with no block reset. Filter B must be
 idle afterwards.
 
-On the current RTL the review-list lines of ``rsp_held_clear``,
+On the current RTL the lines of ``rsp_held_clear``,
 ``rsp_stuck_valid`` and ``fault_filter_b_open``, the 22-injection lines of
 ``fault_filter_a`` and ``fault_filter_b``, and the ``rsp_late``,
 ``rsp_late_next_job``, ``owed_stale``, ``owed_give_up``, ``fifo_wr_abort``

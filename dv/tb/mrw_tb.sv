@@ -1175,13 +1175,15 @@ module mrw_tb
   `include "mrw_tb_tests.svh"
   `include "mrw_tb_fault.svh"
   `include "mrw_tb_corner.svh"
-  `include "mrw_tb_extra.svh"
+  `include "mrw_tb_dfi.svh"
+  `include "mrw_tb_shadow.svh"
   `include "mrw_tb_train.svh"
-  `include "mrw_tb_review.svh"
+  `include "mrw_tb_rsp.svh"
+  `include "mrw_tb_scrub.svh"
   `include "mrw_tb_drift.svh"
   `include "mrw_tb_track.svh"
   `include "mrw_tb_range.svh"
-  `include "mrw_tb_mut.svh"
+  `include "mrw_tb_track_step.svh"
   `include "mrw_tb_gate_job.svh"
 
   // ---------------------------------------------------------------------
@@ -1292,13 +1294,15 @@ module mrw_tb
         bit ran;
         fault_tests(test_name, ran);
         if (!ran) corner_tests(test_name, ran);
-        if (!ran) extra_tests(test_name, ran);
+        if (!ran) dfi_tests(test_name, ran);
+        if (!ran) shadow_tests(test_name, ran);
         if (!ran) train_tests(test_name, ran);
-        if (!ran) review_tests(test_name, ran);
+        if (!ran) rsp_tests(test_name, ran);
+        if (!ran) scrub_tests(test_name, ran);
         if (!ran) drift_tests(test_name, ran);
         if (!ran) track_tests(test_name, ran);
         if (!ran) range_tests(test_name, ran);
-        if (!ran) mut_tests(test_name, ran);
+        if (!ran) track_step_tests(test_name, ran);
         if (!ran) gate_job_tests(test_name, ran);
         if (!ran) fail($sformatf("unknown test %s", test_name));
       end

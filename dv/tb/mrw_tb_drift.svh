@@ -278,8 +278,8 @@
       dr_fall[ch].delete();
     end
     dram.start_drift(400, 0);
-    extra_ack_on  = 1;
-    extra_ack     = '0;
+    upd_grant_on  = 1;
+    upd_grant     = '0;
     ctrl_track_en = 1;
     allowed_ops   = '1;
     snapshot_trims();
@@ -314,7 +314,7 @@
     apb_write(REG_IRQ_STATUS, 32'h10);
 
     // Granted again
-    extra_ack_on = 0;
+    upd_grant_on = 0;
     dr_track(L, 6 * interval, ok);
     dr_check("after the controller grants again");
     apb_read(REG_PHYUPD_TO, data);
@@ -391,8 +391,8 @@
     repeat (3000) @(posedge clk);
 
     // Grant, and drop the acknowledge after the first write step
-    extra_ack_on  = 1;
-    extra_ack     = '0;
+    upd_grant_on  = 1;
+    upd_grant     = '0;
     ctrl_track_en = 1;
     allowed_ops   = '1;
     apb_write(REG_CTRL, 32'h2);
@@ -401,10 +401,10 @@
     moved = dr_write_deltas;
     while (!cut && cycle - start < 40_000) begin
       @(posedge clk);
-      for (int c = 0; c < NUM_CH; c++) if (dfi_phyupd_req[c] === 1'b1) extra_ack[c] = 1'b1;
+      for (int c = 0; c < NUM_CH; c++) if (dfi_phyupd_req[c] === 1'b1) upd_grant[c] = 1'b1;
       if (dut.eng_drv_delta.valid === 1'b1 && dut.eng_drv_delta.gate === 1'b0) begin
         ch        = int'(dut.eng_drv_delta.ch);
-        extra_ack = '0;
+        upd_grant = '0;
         cut       = 1;
       end
     end
@@ -421,7 +421,7 @@
     dr_check("after the window cut after one lane");
     tk_check("model after the window cut after one lane");
     tk_end();
-    extra_ack_on  = 0;
+    upd_grant_on  = 0;
     ctrl_track_en = 0;
     dr_on         = 0;
 
@@ -495,7 +495,7 @@
             (dfi_init_complete !== 1'b1 || dfi_init_start === 1'b1))
           dr_hs_requests++;
       end
-      extra_ack = (dfi_init_complete === 1'b1 && dfi_init_start !== 1'b1) ? dfi_phyupd_req : '0;
+      upd_grant = (dfi_init_complete === 1'b1 && dfi_init_start !== 1'b1) ? dfi_phyupd_req : '0;
     end
     dr_grant_prev <= dfi_phyupd_req;
   end
@@ -516,8 +516,8 @@
     allowed_ops     = '1;
     trim_wr_allowed = 1;
     dr_idle_grant   = 1;
-    extra_ack_on    = 1;
-    extra_ack       = '0;
+    upd_grant_on    = 1;
+    upd_grant       = '0;
     tk_begin(0, 0);
     apb_write(REG_CTRL, 32'h6);
     dfi_first_init(0, $urandom_range(20, 2));
@@ -537,7 +537,7 @@
     $display("tracking rules: %0d write and %0d gate operations", tk_write_ops, tk_gate_ops);
     tk_end();
     dr_idle_grant   = 0;
-    extra_ack_on    = 0;
+    upd_grant_on    = 0;
     ctrl_track_en   = 0;
     trim_wr_allowed = 0;
     q_wr.delete();

@@ -1155,10 +1155,10 @@
     tk_begin(0, 1);
     tk_clear_irq();
     dram.start_drift($urandom_range(1) ? 150 : -150, 0);
-    extra_ack_on = 1;
-    extra_ack    = '0;
+    upd_grant_on = 1;
+    upd_grant    = '0;
     tk_run(2, 6000);
-    extra_ack_on = 0;
+    upd_grant_on = 0;
     full         = tk_write_ops;
     repeat (16_000) @(posedge clk);
     tk_quiet();
@@ -1187,10 +1187,10 @@
     start = cycle;
     while (tk_read_done[ch] < start && cycle - start < 8000) begin
       @(negedge clk);
-      extra_ack[ch] = dfi_phyupd_req[ch] === 1'b1;
+      upd_grant[ch] = dfi_phyupd_req[ch] === 1'b1;
     end
     @(negedge clk);
-    extra_ack[ch] = 1'b0;
+    upd_grant[ch] = 1'b0;
     if (tk_read_done[ch] < start) begin
       fail($sformatf("ch %0d: no oscillator read in 8000 cycles", ch));
       return;
@@ -1200,9 +1200,9 @@
     ops = tk_write_ops;
     while (tk_write_ops == ops && cycle - start < 20_000 && dfi_phyupd_req[ch] === 1'b1) begin
       @(negedge clk);
-      extra_ack[ch] = 1'b1;
+      upd_grant[ch] = 1'b1;
       @(negedge clk);
-      extra_ack[ch] = 1'b0;
+      upd_grant[ch] = 1'b0;
       repeat (4) @(negedge clk);
     end
     if (tk_write_ops == ops) return;
@@ -1224,8 +1224,8 @@
     tk_clear_irq();
     dram.start_drift(-60, 0);
     repeat (1500) @(posedge clk);
-    extra_ack_on = 1;
-    extra_ack    = '0;
+    upd_grant_on = 1;
+    upd_grant    = '0;
     cuts         = 0;
     ctrl_track_en = 1;
     allowed_ops   = '1;
@@ -1242,7 +1242,7 @@
     end
     wait fork;
     tk_quiet();
-    extra_ack_on = 0;
+    upd_grant_on = 0;
     if (cuts == 0) fail("stimulus: no window was cut with steps left");
     tk_check("after windows cut after one lane");
     tk_check_irq("after windows cut after one lane");
@@ -1336,18 +1336,18 @@
 
     // Write steps left pending on one channel, a gate step on another lane
     ch            = $urandom_range(NUM_CH - 1);
-    extra_ack_on  = 1;
-    extra_ack     = '0;
+    upd_grant_on  = 1;
+    upd_grant     = '0;
     ctrl_track_en = 1;
     allowed_ops   = '1;
     apb_write(REG_CTRL, 32'h6);
     start = cycle;
     while (tk_read_done[ch] < start && cycle - start < 8000) begin
       @(negedge clk);
-      extra_ack = dfi_phyupd_req;
+      upd_grant = dfi_phyupd_req;
     end
     @(negedge clk);
-    extra_ack = '0;
+    upd_grant = '0;
     repeat (48 * NUM_CH + 8) @(posedge clk);
     if (mrw_model_track_write_pending(ch) == 0)
       fail($sformatf("stimulus: ch %0d has no write step pending", ch));
@@ -1365,7 +1365,7 @@
     corner_hs_start(1, $urandom_range(20, 3), 1);
     corner_hs_end("switch with steps pending");
     trim_wr_allowed = 0;
-    extra_ack_on    = 0;
+    upd_grant_on    = 0;
     repeat (2000) @(posedge clk);
     for (int c = 0; c < NUM_CH; c++) tk_probe(c, "after the switch");
     tk_quiet();
@@ -1516,8 +1516,8 @@
     apb_write(REG_IRQ_STATUS, 32'h1FF);
     dram.start_drift($urandom_range(1) ? 300 : -300, 0);
     repeat (2000) @(posedge clk);
-    extra_ack_on  = 1;
-    extra_ack     = '0;
+    upd_grant_on  = 1;
+    upd_grant     = '0;
     ctrl_track_en = 1;
     allowed_ops   = '1;
     apb_write(REG_CTRL, 32'h2);
@@ -1526,7 +1526,7 @@
       start        = cycle;
       while (tk_phase[0] != tk_phase_e'(phase_wanted) && cycle - start < 8000) begin
         @(negedge clk);
-        extra_ack = dfi_phyupd_req;
+        upd_grant = dfi_phyupd_req;
       end
       if (tk_phase[0] != tk_phase_e'(phase_wanted)) begin
         fail($sformatf("stimulus: ch 0 never reached phase %0d", phase_wanted));
@@ -1536,12 +1536,12 @@
       $display("[%0d] ch 0: window closed in phase %0d", cycle, phase_wanted);
       repeat (resp + 400) begin
         @(negedge clk);
-        extra_ack    = dfi_phyupd_req;
-        extra_ack[0] = 1'b0;
+        upd_grant    = dfi_phyupd_req;
+        upd_grant[0] = 1'b0;
       end
       if (phase_wanted == TK_MSB) tk_probe(0, "after the read cancelled with its responses held");
     end
-    extra_ack_on = 0;
+    upd_grant_on = 0;
     repeat (6000) @(posedge clk);
     tk_quiet();
     if (tk_cancels != 2) fail($sformatf("%0d measurements ended by the closed window, 2 expected", tk_cancels));
@@ -1642,8 +1642,8 @@
       dr_fall[ch].delete();
       lane[ch] = $urandom_range(L - 1);
     end
-    extra_ack_on     = 1;
-    extra_ack        = '0;
+    upd_grant_on     = 1;
+    upd_grant        = '0;
     ctrl_gate_req_en = 1;
     tk_run(4, 8);
     snapshot_trims();
@@ -1702,7 +1702,7 @@
     while (cycle - start < 4 * period + 200) begin
       bit left;
       @(negedge clk);
-      extra_ack = dfi_phyupd_req;
+      upd_grant = dfi_phyupd_req;
       left      = 0;
       for (int ch = 0; ch < NUM_CH; ch++) if (mrw_model_track_pending(ch, lane[ch], 1) != 0) left = 1;
       if (!left && cycle - tk_last_gate_at > 8) break;
@@ -1714,7 +1714,7 @@
         fail($sformatf("ch %0d lane %0d: gate step not applied after the grant", ch, lane[ch]));
     apb_read(REG_PHYUPD_TO, data);
     check_eq("PHYUPD_TIMEOUTS after the grant", longint'(data[15:0]), longint'(tk_gate_timeouts));
-    extra_ack_on = 0;
+    upd_grant_on = 0;
     tk_quiet();
     ctrl_gate_req_en = 0;
     $display("%0d gate requests, %0d time-outs, %0d give-ups, %0d request cycles compared",

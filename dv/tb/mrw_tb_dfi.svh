@@ -1,84 +1,49 @@
 // ---------------------------------------------------------------------
-// EXTRA TEST TASKS
+// DFI HANDSHAKES AND UPDATE WINDOWS
 // ---------------------------------------------------------------------
-localparam logic [15:0] EXTRA_TRAIN_OPS = (16'(1) << CMD_MRW) | (16'(1) << CMD_GATE_PROBE);
+localparam logic [15:0] DF_TRAIN_OPS = (16'(1) << CMD_MRW) | (16'(1) << CMD_GATE_PROBE);
 
 // Completion must never rise while the controller still holds dfi_init_start
-bit extra_start_watch;
+bit df_start_watch;
 
 always @(posedge clk) begin
-  if (extra_start_watch && rst_n && dfi_init_complete === 1'b1 && !prev_complete &&
+  if (df_start_watch && rst_n && dfi_init_complete === 1'b1 && !prev_complete &&
       dfi_init_start === 1'b1)
     fail("dfi_init_complete rose with dfi_init_start high");
 end
 
 // PHY update acknowledge taken over from the random grant, one time unit after the edge
-bit                extra_ack_on;
-logic [NUM_CH-1:0] extra_ack;
+bit                upd_grant_on;
+logic [NUM_CH-1:0] upd_grant;
 
 always @(negedge clk) begin
-  if (extra_ack_on) begin
+  if (upd_grant_on) begin
     #1;
-    dfi_phyupd_ack = extra_ack;
+    dfi_phyupd_ack = upd_grant;
   end
 end
 
 // Edges at which each phyupd request was last seen rising and falling, -1 before the first
-longint            extra_req_rise [NUM_CH];
-longint            extra_req_fall [NUM_CH];
-logic [NUM_CH-1:0] extra_req_prev;
+longint            df_req_rise [NUM_CH];
+longint            df_req_fall [NUM_CH];
+logic [NUM_CH-1:0] df_req_prev;
 
 always @(posedge clk) begin
   for (int ch = 0; ch < NUM_CH; ch++) begin
-    if (dfi_phyupd_req[ch] === 1'b1 && !extra_req_prev[ch]) extra_req_rise[ch] = cycle;
-    if (dfi_phyupd_req[ch] !== 1'b1 && extra_req_prev[ch]) extra_req_fall[ch] = cycle;
-    extra_req_prev[ch] = dfi_phyupd_req[ch] === 1'b1;
-  end
-end
-
-// Trim-bus moves outside a training job must sit in an open window of their channel
-bit                extra_window_watch;
-logic [NUM_CH-1:0] extra_open_prev;
-
-always @(posedge clk) begin
-  logic [NUM_CH-1:0] open;
-  open = (dfi_ctrlupd_req & dfi_ctrlupd_ack) | (dfi_phyupd_req & dfi_phyupd_ack);
-  if (extra_window_watch) begin
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (snap_gate[ch*L*16+:L*16] !== trim_gate[ch*L*16+:L*16] && !open[ch] &&
-          !extra_open_prev[ch])
-        fail($sformatf("ch %0d: gate trim moved outside an update window", ch));
-    end
-    snap_gate = trim_gate;
-  end
-  extra_open_prev <= open;
-end
-
-// Shadow RAM arrays, one generate scope per channel
-logic [TRIM_CW_W-1:0] extra_mem      [NUM_CH][NUM_FSP*SLOTS];
-event                 extra_mem_ev;
-
-for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_extra_mem
-  always @(extra_mem_ev) begin
-`ifndef MRW_MACROS
-    for (int i = 0; i < NUM_FSP * SLOTS; i++)
-      extra_mem[gch][i] = dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[i];
-`else
-    fail("shadow RAM backdoor not available in the macro build");
-`endif
+    if (dfi_phyupd_req[ch] === 1'b1 && !df_req_prev[ch]) df_req_rise[ch] = cycle;
+    if (dfi_phyupd_req[ch] !== 1'b1 && df_req_prev[ch]) df_req_fall[ch] = cycle;
+    df_req_prev[ch] = dfi_phyupd_req[ch] === 1'b1;
   end
 end
 
 initial begin
-  extra_start_watch  = 0;
-  extra_ack_on       = 0;
-  extra_ack          = '0;
-  extra_window_watch = 0;
-  extra_open_prev    = '0;
-  extra_req_prev     = '0;
-  foreach (extra_req_rise[ch]) begin
-    extra_req_rise[ch] = -1;
-    extra_req_fall[ch] = -1;
+  df_start_watch = 0;
+  upd_grant_on   = 0;
+  upd_grant      = '0;
+  df_req_prev    = '0;
+  foreach (df_req_rise[ch]) begin
+    df_req_rise[ch] = -1;
+    df_req_fall[ch] = -1;
   end
 end
 
@@ -87,11 +52,11 @@ end
 // where completion must stay up because no new handshake starts without a fall. With raise
 // set, a frequency change raises the start again during the job and keeps it up past the end of
 // the training sequence, so completion has to wait for the second fall.
-task automatic extra_train_hold(int f, bit first, int hold, bit raise);
+task automatic df_train_hold(int f, bit first, int hold, bit raise);
   longint start;
   int     extra;
   trim_wr_allowed = 1;
-  allowed_ops     = EXTRA_TRAIN_OPS;
+  allowed_ops     = DF_TRAIN_OPS;
   load_default_words(f);
   sb_done = 0;
   fork
@@ -153,7 +118,7 @@ task automatic extra_train_hold(int f, bit first, int hold, bit raise);
 endtask
 
 // Restore MRWs at the head of the command queue
-function automatic void extra_check_restore_mrws(int f, string what);
+function automatic void df_check_restore_mrws(int f, string what);
   for (int ch = 0; ch < NUM_CH; ch++) begin
     for (int k = 0; k < 2; k++) begin
       int         entry;
@@ -189,7 +154,7 @@ endfunction
 // ---------------------------------------------------------------------
 // DFI_START_HOLD
 // ---------------------------------------------------------------------
-task automatic extra_dfi_start_hold();
+task automatic df_start_hold();
   int          hold;
   int          f_bad;
   longint      fall;
@@ -199,19 +164,19 @@ task automatic extra_dfi_start_hold();
   // First init, start held past the end of the job
   hold = $urandom_range(4000, 300);
   $display("[%0d] first init of set point 0, dfi_init_start held %0d cycles after it", cycle, hold);
-  extra_train_hold(0, 1, hold, 0);
-  extra_start_watch = 1;
+  df_train_hold(0, 1, hold, 0);
+  df_start_watch = 1;
 
   // Untrained target
   hold = $urandom_range(4000, 300);
   $display("[%0d] untrained set point 1, dfi_init_start held %0d cycles", cycle, hold);
-  extra_train_hold(1, 0, hold, 0);
+  df_train_hold(1, 0, hold, 0);
 
   // Untrained target, start raised again during the job
   hold = $urandom_range(4000, 300);
   $display("[%0d] untrained set point 2, dfi_init_start held %0d cycles and raised again", cycle,
            hold);
-  extra_train_hold(2, 0, hold, 1);
+  df_train_hold(2, 0, hold, 1);
 
   // Trained target: bulk load, restore MRWs and the closing pass, all after the fall
   hold = $urandom_range(4000, 300);
@@ -219,7 +184,7 @@ task automatic extra_dfi_start_hold();
   q_cmd.delete();
   q_wr.delete();
   q_gate.delete();
-  allowed_ops     = EXTRA_TRAIN_OPS;
+  allowed_ops     = DF_TRAIN_OPS;
   trim_wr_allowed = 1;
   dfi_freq_start(0, hold);
   fall = cycle;
@@ -235,7 +200,7 @@ task automatic extra_dfi_start_hold();
   foreach (q_wr[i])
   if (q_wr[i].cycle <= fall)
     fail($sformatf("restore trim write at %0d, start fell at %0d", q_wr[i].cycle, fall));
-  extra_check_restore_mrws(0, "restore after a long start");
+  df_check_restore_mrws(0, "restore after a long start");
   q_cmd.delete();
   q_wr.delete();
   q_gate.delete();
@@ -256,14 +221,14 @@ task automatic extra_dfi_start_hold();
   apb_read(REG_IRQ_STATUS, irq_status);
   check_eq("IRQ_STATUS.FREQ_ERR after an out-of-range index", longint'(irq_status[3]), 1);
   apb_write(REG_IRQ_STATUS, 32'h3F);
-  extra_start_watch = 0;
+  df_start_watch = 0;
 endtask
 
 // ---------------------------------------------------------------------
 // PHYUPD_WINDOW
 // ---------------------------------------------------------------------
 
-task automatic extra_phyupd_window();
+task automatic df_phyupd_window();
   int          resp;
   int          interval;
   int          high;
@@ -283,8 +248,8 @@ task automatic extra_phyupd_window();
   apb_write(REG_IRQ_STATUS, 32'h3F);
   allowed_ops     = '1;
   trim_wr_allowed = 0;
-  extra_ack_on    = 1;
-  extra_ack       = '0;
+  upd_grant_on    = 1;
+  upd_grant       = '0;
   ctrl_track_en   = 1;
   q_cmd.delete();
   start = cycle;
@@ -307,20 +272,20 @@ task automatic extra_phyupd_window();
         $display("[%0d] ch %0d phyupd request, acknowledged after %0d cycles", cycle, c, delay[c]);
       end
       if (rise[c] >= 0 && !done[c]) begin
-        if (extra_ack[c] !== 1'b1 && dfi_phyupd_req[c] !== 1'b1) begin
+        if (upd_grant[c] !== 1'b1 && dfi_phyupd_req[c] !== 1'b1) begin
           fail($sformatf("ch %0d: dfi_phyupd_req dropped before TPHYUPD_RESP", c));
           done[c] = 1;
-        end else if (extra_ack[c] !== 1'b1 && cycle - rise[c] >= delay[c]) begin
-          extra_ack[c] = 1'b1;
-        end else if (extra_ack[c] === 1'b1 && dfi_phyupd_req[c] !== 1'b1) begin
-          extra_ack[c] = 1'b0;
+        end else if (upd_grant[c] !== 1'b1 && cycle - rise[c] >= delay[c]) begin
+          upd_grant[c] = 1'b1;
+        end else if (upd_grant[c] === 1'b1 && dfi_phyupd_req[c] !== 1'b1) begin
+          upd_grant[c] = 1'b0;
           done[c]      = 1;
         end
       end
       if (!done[c]) all_done = 0;
     end
   end
-  extra_ack = '0;
+  upd_grant = '0;
   for (int c = 0; c < NUM_CH; c++)
     if (!done[c]) fail($sformatf("ch %0d: no granted phyupd window that closed within 60000 cycles", c));
   repeat (4) @(posedge clk);
@@ -361,14 +326,14 @@ task automatic extra_phyupd_window();
   apb_write(REG_CTRL, 32'h0);
   repeat (4) @(posedge clk);
   ctrl_track_en = 0;
-  extra_ack_on  = 0;
+  upd_grant_on  = 0;
   allowed_ops   = '0;
 endtask
 
 // ---------------------------------------------------------------------
 // RECOVERY_TIMEOUT
 // ---------------------------------------------------------------------
-task automatic extra_recovery_timeout();
+task automatic df_recovery_timeout();
   int              limit;
   int              index;
   int              bit_index;
@@ -396,7 +361,7 @@ task automatic extra_recovery_timeout();
   q_wr.delete();
   q_gate.delete();
   trim_wr_allowed = 1;
-  allowed_ops     = EXTRA_TRAIN_OPS;
+  allowed_ops     = DF_TRAIN_OPS;
   dram_ready_pct  = 100;
   dfi_freq_start(1, $urandom_range(30, 3));
   start = cycle;
@@ -493,289 +458,29 @@ task automatic extra_recovery_timeout();
   q_gate.delete();
 endtask
 
-// ---------------------------------------------------------------------
-// GATE_TRACK_STEP
-// ---------------------------------------------------------------------
-
-// Gate windows centred on a UI boundary, so steps carry and borrow. Every window is wider than
-// one UI so the coarse scan cannot step over it.
-task automatic extra_boundary_windows();
-  for (int unit = 0; unit < NUM_LANES; unit++) begin
-    int centre;
-    int half;
-    centre         = $urandom_range(5, 3) * T;
-    half           = T / 2 + $urandom_range(T / 4);
-    win_lo[unit]   = centre - half;
-    win_hi[unit]   = centre + half;
-    win_none[unit] = 0;
-    $display("window ch %0d lane %0d: [%0d, %0d], centre %0d", unit / L, unit % L, win_lo[unit],
-             win_hi[unit], centre);
-  end
-endtask
-
-task automatic extra_gate_step(int ch, int lane, bit late, output int step);
-  trim_delta_t        delta;
-  longint             at;
-  bit                 ok;
-  int                 gate_slot;
-  int                 ofs_slot;
-  int                 prior;
-  int                 after;
-  logic        [15:0] word;
-  logic        [31:0] rdata;
-  step      = 0;
-  gate_slot = lane * SLOTS_PER_LANE + SLOT_GATE;
-  ofs_slot  = lane * SLOTS_PER_LANE + SLOT_GATE_OFS;
-  prior    = corner_linear(exp_word[0][ch][gate_slot]);
-  corner_gate_pending(ch, lane, late, ok);
-  if (!ok) return;
-  corner_window_delta(ch, delta, at, ok);
-  if (!ok) return;
-  corner_window_close(ch);
-  repeat (10) @(posedge clk);
-
-  word  = gate_word(ch, lane);
-  after = corner_linear(word);
-  step  = after - prior;
-  $display("[%0d] ch %0d lane %0d %s: gate 0x%04h -> 0x%04h", cycle, ch, lane,
-           late ? "late" : "early", exp_word[0][ch][gate_slot], word);
-  if (int'(word[7:0]) >= T) fail($sformatf("ch %0d lane %0d: gate 0x%04h tap not below T", ch, lane,
-                                           word));
-  if (step != 1 && step != -1)
-    fail($sformatf("ch %0d lane %0d: gate moved %0d taps, expected 1", ch, lane, step));
-  else if (word !== corner_split(prior + step))
-    fail($sformatf("ch %0d lane %0d: gate 0x%04h, expected 0x%04h", ch, lane, word,
-                   corner_split(prior + step)));
-  apb_read(active_addr(ch, ofs_slot), rdata);
-  check_eq($sformatf("ch %0d lane %0d GATE_OFS", ch, lane), longint'(rdata),
-           longint'(16'(exp_word[0][ch][ofs_slot] + 16'(step))));
-  exp_word[0][ch][gate_slot] = corner_split(prior + step);
-  exp_word[0][ch][ofs_slot]  = 16'(exp_word[0][ch][ofs_slot] + 16'(step));
-
-  // No other word moved
-  check_trim_bus_words($sformatf("after the ch %0d lane %0d gate step", ch, lane), exp_word[0]);
-  for (int c = 0; c < NUM_CH; c++) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!slot_defined(slot)) continue;
-      apb_expect(active_addr(c, slot), {16'h0, exp_word[0][c][slot]}, 32'hFFFF_FFFF, $sformatf(
-                 "active ch %0d slot %0d after the ch %0d lane %0d gate step", c, slot, ch, lane));
-    end
-  end
-endtask
-
-task automatic extra_gate_track_step();
-  int  step;
-  int  late_step;
-  bit  order[4];
-  int  carries;
-  corner_running = 1;
-  boot_and_setup(1);
-  if (seed % 2 == 0) begin
-    dram_jitter_pct = 0;
-    extra_boundary_windows();
-    setup_set_point(0);
-
-    // A second set-up may keep a gate default the first one wrote
-    apb_write(dflt_addr(0, int'(KIND_GATE)), {16'h0, dflt[0][KIND_GATE]});
-  end
-  train_and_check(0, 1);
-  for (int ch = 0; ch < NUM_CH; ch++)
-  for (int lane = 0; lane < L; lane++)
-  $display("ch %0d lane %0d trained gate 0x%04h", ch, lane,
-           exp_word[0][ch][lane*SLOTS_PER_LANE+SLOT_GATE]);
-  apb_write(REG_CTRL, 32'h4);
-  snapshot_trims();
-  extra_window_watch = 1;
-  carries = 0;
-
-  // Late, early, early, late on every lane returns it to its centre
-  order = '{1, 0, 0, 1};
-  for (int ch = 0; ch < NUM_CH; ch++) begin
-    for (int lane = 0; lane < L; lane++) begin
-      late_step = 0;
-      for (int i = 0; i < 4; i++) begin
-        int prior;
-        prior = corner_linear(exp_word[0][ch][lane*SLOTS_PER_LANE+SLOT_GATE]);
-        extra_gate_step(ch, lane, order[i], step);
-        if (step == 0) return;
-        if ((prior + step) / T != prior / T) carries++;
-        if (order[i]) begin
-          if (late_step == 0) late_step = step;
-          else if (step != late_step) fail("late pulses gave steps of both signs");
-        end else if (late_step != 0 && step != -late_step) begin
-          fail("early pulses stepped the same way as late pulses");
-        end
-      end
-    end
-  end
-  extra_window_watch = 0;
-  $display("%0d gate steps crossed a UI boundary", carries);
-  if (seed % 2 == 0 && carries == 0) fail("boundary build: no step crossed a UI boundary");
-
-  // Shadow follows the active words
-  repeat (200) @(posedge clk);
-  for (int ch = 0; ch < NUM_CH; ch++)
-    for (int slot = 0; slot < SLOTS; slot++) exp_shadow[0][ch][slot] = exp_word[0][ch][slot];
-  check_windows(0);
-  apb_write(REG_CTRL, 32'h0);
-endtask
-
-// ---------------------------------------------------------------------
-// SHADOW_TO_BUS
-// ---------------------------------------------------------------------
-task automatic extra_shadow_to_bus();
-  logic [15:0] used[$];
-  logic [ 6:0] vref_used[$];
-  longint      start;
-  corner_running = 1;
-  boot_and_setup(2);
-  train_and_check(0, 1);
-  train_and_check(1, 0);
-
-  // Gate words near their trained centres, the rest anywhere, all distinct
-  for (int ch = 0; ch < NUM_CH; ch++) begin
-    for (int lane = 0; lane < L; lane++) begin
-      int slot;
-      slot = lane * SLOTS_PER_LANE + SLOT_GATE;
-      exp_shadow[0][ch][slot] = corner_split(corner_linear(exp_shadow[0][ch][slot]) + ch * L + lane
-                                             + 1);
-      used.push_back(exp_shadow[0][ch][slot]);
-    end
-  end
-  for (int ch = 0; ch < NUM_CH; ch++) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      int          offset;
-      logic [15:0] value;
-      offset = slot % SLOTS_PER_LANE;
-      if (offset == SLOT_RD_VREF) begin
-        logic [6:0] code;
-        do code = 7'($urandom); while (code inside {vref_used});
-        vref_used.push_back(code);
-        exp_shadow[0][ch][slot] = {9'h0, code};
-      end else if (offset < 16 || offset == SLOT_WL_DQS) begin
-        do value = {8'($urandom_range(15)), 8'($urandom_range(T - 1))}; while (value inside {used});
-        used.push_back(value);
-        exp_shadow[0][ch][slot] = value;
-      end else if (offset != SLOT_GATE) begin
-        continue;
-      end
-      apb_write(shadow_addr(ch, 0, slot), {16'h0, exp_shadow[0][ch][slot]});
-    end
-  end
-  check_windows(1);
-  for (int ch = 0; ch < NUM_CH; ch++)
-  for (int slot = 0; slot < SLOTS; slot++) begin
-    if (!slot_defined(slot)) continue;
-    apb_expect(shadow_addr(ch, 0, slot), {16'h0, exp_shadow[0][ch][slot]}, 32'hFFFF_FFFF,
-               $sformatf("shadow ch %0d f 0 slot %0d before the switch", ch, slot));
-  end
-
-  // Back to set point 0: the bus holds the shadow words by the first restore MRW
-  q_cmd.delete();
-  q_wr.delete();
-  q_gate.delete();
-  allowed_ops     = EXTRA_TRAIN_OPS;
-  trim_wr_allowed = 1;
-  dfi_freq_start(0, $urandom_range(40, 3));
-  start = cycle;
-  while (cmd_req_valid !== 1'b1 && dfi_init_complete !== 1'b1 && cycle - start < 5000)
-    @(posedge clk);
-  if (cmd_req_valid !== 1'b1) fail("no restore MRW after the switch back");
-  check_trim_bus_words("bulk load at the first restore MRW", exp_shadow[0]);
-  dfi_freq_end();
-  trim_wr_allowed = 0;
-  allowed_ops     = '0;
-  extra_check_restore_mrws(0, "switch back");
-
-  // The closing pass may move the gates only
-  for (int ch = 0; ch < NUM_CH; ch++)
-  for (int lane = 0; lane < L; lane++) begin
-    int slot;
-    slot = lane * SLOTS_PER_LANE + SLOT_GATE;
-    exp_shadow[0][ch][slot] = gate_word(ch, lane);
-  end
-  check_trim_bus_words("after the switch back", exp_shadow[0]);
-  q_cmd.delete();
-  q_wr.delete();
-  q_gate.delete();
-endtask
-
-// ---------------------------------------------------------------------
-// SHADOW_SWEEP
-// ---------------------------------------------------------------------
-task automatic extra_shadow_sweep();
-  int          zero_cw;
-  int          defined;
-  int          undefined;
-  bit          aborted;
-  reset_dut($urandom_range(6, 3));
-  wait_init_done();
-  zero_cw   = mrw_model_secded_encode(0);
-  defined   = 0;
-  undefined = 0;
-  ->extra_mem_ev;
-  #1;
-  @(posedge clk);
-  for (int f = 0; f < NUM_FSP; f++) begin
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        int expected_cw;
-        expected_cw = slot_defined(slot) ? mrw_model_secded_encode(int'(reset_word(slot))) :
-            zero_cw;
-        if (extra_mem[ch][f*SLOTS+slot] !== TRIM_CW_W'(expected_cw))
-          fail($sformatf(
-               "shadow RAM ch %0d f %0d slot %0d: 0x%06h, expected 0x%06h",
-               ch,
-               f,
-               slot,
-               extra_mem[ch][f*SLOTS+slot],
-               expected_cw
-               ));
-        if (slot_defined(slot)) begin
-          apb_expect(shadow_addr(ch, f, slot), {16'h0, reset_word(slot)}, 32'hFFFF_FFFF,
-                     $sformatf("shadow ch %0d f %0d slot %0d after the sweep", ch, f, slot));
-          defined++;
-        end else begin
-          apb_model(0, shadow_addr(ch, f, slot), 0, 0, aborted);
-          undefined++;
-        end
-      end
-    end
-  end
-  $display("%0d defined shadow words read, %0d undefined slots checked in the RAM", defined,
-           undefined);
-  check_eq("defined shadow words", longint'(defined), longint'(NUM_FSP * NUM_CH * (21 * L + 4)));
-  apb_expect(REG_SBE_COUNT, 32'h0, 32'hFFFF_FFFF, "SBE_COUNT after the sweep");
-endtask
-
-// EXTRA TESTS
 // The tests run in a process of their own, as the fault tests do
-string extra_test;
-event  extra_test_go;
-event  extra_test_done;
+string df_test;
+event  df_test_go;
+event  df_test_done;
 
 initial begin
   forever begin
-    @(extra_test_go);
-    case (extra_test)
-      "dfi_start_hold":   extra_dfi_start_hold();
-      "phyupd_window":    extra_phyupd_window();
-      "recovery_timeout": extra_recovery_timeout();
-      "gate_track_step":  extra_gate_track_step();
-      "shadow_to_bus":    extra_shadow_to_bus();
-      "shadow_sweep":     extra_shadow_sweep();
-      default:            fail($sformatf("unknown extra test %s", extra_test));
+    @(df_test_go);
+    case (df_test)
+      "dfi_start_hold":   df_start_hold();
+      "phyupd_window":    df_phyupd_window();
+      "recovery_timeout": df_recovery_timeout();
+      default:            fail($sformatf("unknown DFI test %s", df_test));
     endcase
-    ->extra_test_done;
+    ->df_test_done;
   end
 end
 
-task automatic extra_tests(input string name, output bit ran);
-  ran = name inside {"dfi_start_hold", "phyupd_window", "recovery_timeout", "gate_track_step",
-                       "shadow_to_bus", "shadow_sweep"};
+task automatic dfi_tests(input string name, output bit ran);
+  ran = name inside {"dfi_start_hold", "phyupd_window", "recovery_timeout"};
   if (ran) begin
-    extra_test = name;
-    ->extra_test_go;
-    @(extra_test_done);
+    df_test = name;
+    ->df_test_go;
+    @(df_test_done);
   end
 endtask
