@@ -790,6 +790,9 @@
     corner_train(0, 1, 32'h0);
     apb_write(REG_SCRUB_CFG, 32'd3);
     apb_write(REG_CTRL, 32'h4);
+    // The race is with a ctrlupd window, so the gate step must not ask for a phyupd
+    // window of its own before the test opens one
+    apb_write(16'(32'(REG_FSP2_BASE) + 32'hC), 32'hFFFF_0100);
     corner_drive_on = 1;
     period        = sc_walk_cycles(3);
     ch            = $urandom_range(NUM_CH - 1);
