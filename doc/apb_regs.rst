@@ -174,7 +174,9 @@ Port                      Dir Width Meaning
 
 One encoder serves APB writes of both tables. There are 3 + 11 decoders:
 
-* the APB decoder reads the entry named by the decode register in A1;
+* the APB decoder reads the entry named by the decode register in A1, and
+  its corrected codeword, flags and entry are registered for the write-back
+  in A1 + 1;
 * the engine decoder reads ``mrt_cw_q[eng_regs_mrt_rd_idx]`` in the cycle
   of ``eng_regs_mrt_rd_valid``, and ``regs_eng_mrt_rd_data`` is its output
   registered in that cycle, so it holds the entry from the next cycle on;
@@ -207,9 +209,9 @@ fit one cycle at the slow corner of ``make synth``:
    an uncorrectable word is reported.
 
 Each stage carries a drop flag. It is set when the entry is loaded by any
-other source at the end of g, g + 1 or g + 2: an APB write, an APB, engine
-or row correction, or a repair of a default word by an APB read or by the
-active row. A dropped step neither writes nor counts, so the newer value is
+other source at the end of g, g + 1 or g + 2: an APB write, the write-back
+of an APB read, an engine or row correction, or a repair of a default word
+by the active row. A dropped step neither writes nor counts, so the newer value is
 kept and a word corrected by another decoder is counted once. The flag is
 built from each source's own condition and index compared with the stage's
 position, so it does not wait for the table's priority logic. The steps
@@ -220,26 +222,49 @@ A testbench that deposits a fault into the scrubbed entry between g and
 g + 2 sees it overwritten by the write-back, because a deposit is not a
 write that the drop flag can see.
 
+APB read write-back
+~~~~~~~~~~~~~~~~~~~
+
+The APB read path selects one codeword of either table, decodes it and
+returns the data in A1. Steering the corrected codeword back into
+the table in the same cycle was the longest path of ``make synth``, so the
+write-back takes one more stage:
+
+#. in A1 the corrected codeword, the single-bit and uncorrectable flags and
+   the entry are registered, with a drop flag set when any other source
+   writes the entry at the end of A1 (engine or row correction, row repair,
+   scrub write-back, or the write-back of an earlier read);
+#. in A1 + 1 the write-back is made unless the drop flag is set. It carries
+   the corrected codeword, or the kind's reset value for an uncorrectable
+   default word. An uncorrectable MR entry is not written.
+
+The write-back counts in SBE_COUNT only when it lands, that is when it is
+not dropped and no APB write, engine correction or row correction or repair
+loads the entry in A1 + 1. The read data, PSLVERR, the wait state and the
+report of an uncorrectable word stay in A1.
+
 Single-bit errors
 ~~~~~~~~~~~~~~~~~
 
-Every decoder other than the scrubber's that finds a single-bit error
-writes the corrected codeword back at the end of that cycle. Without the
-write-back, the row decoders would count one error in every cycle. Per entry
-the priority is: APB write, then APB correction or repair, then engine or row
-correction, then the scrubber's write-back. Two corrections of one word in a
+The engine and row decoders that find a single-bit error write the corrected
+codeword back at the end of that cycle, the APB decoder one cycle later and
+the scrubber two cycles after its read. Without the write-back, the row
+decoders would count one error in every cycle. Per entry the priority is:
+APB write, then engine or row correction or repair, then the APB read
+write-back, then the scrubber's write-back. Two corrections of one word in a
 cycle carry the same codeword.
 
 SBE_COUNT counts corrected words, not decoder hits. In one cycle the default
-field adds the number of row decoders that corrected a word, plus one for an
-APB read that corrected a word outside the active row, plus one for a scrub
-write-back of a corrected word. A word in the active row is already counted
-by its row decoder, and a scrub of it is dropped. The MR field adds one per
-MR decoder that corrected a word, but only one when the engine and an APB
-read corrected the same entry, plus one for a scrub write-back. Both
-increments are registered in the tables before they reach the counter, so a
-correction shows in SBE_COUNT and sets ``IRQ_STATUS.SBE`` one cycle after
-its write-back, and a scrub correction four cycles after the step. Without
+field adds the number of row decoders that corrected a word, plus one for a
+landed APB read write-back of a corrected word, plus one for a scrub
+write-back of a corrected word. A word in the active row is corrected by its
+row decoder, so an APB read or a scrub of it is dropped. The MR field adds
+one for an engine correction, one for a landed APB read write-back and one
+for a scrub write-back, and an engine correction drops the other two for its
+entry. Both increments are registered in the tables before they reach the
+counter, so a correction shows in SBE_COUNT and sets ``IRQ_STATUS.SBE`` one
+cycle after its write-back. That is A1 + 3 for an APB read and four cycles
+after the step for a scrub. Without
 the register, the row decoders, the count of their hits and the saturating
 add formed the longest path of ``make synth``, with about 1 ps to spare in
 its layout estimate.
@@ -272,7 +297,8 @@ a row decoder is not reported here. It reaches the driver through
 A default word found uncorrectable is rewritten with the code of its kind's
 reset value, also while ``CTRL.LOCK`` is 1:
 
-* at the end of A1 of the APB read that found it;
+* at the end of A1 + 1 of the APB read that found it, unless its write-back
+  is dropped or overridden;
 * in the third stage of the scrub step that found it, unless the step is
   dropped;
 * for the active row, in every cycle that ``safe_regs_fault`` is high and a

@@ -451,9 +451,9 @@ that other write. The writes that drop it are:
 
 * an APB write of the entry whose first access-phase cycle is g + 1 or
   g + 2;
-* an APB read of the entry, with its first access-phase cycle in g + 1 or
-  g + 2, that finds a single-bit error (corrected and counted by the read)
-  or an uncorrectable default word (rewritten with the reset value);
+* the write-back of an APB read of the entry (see Tables and windows),
+  which lands in g when the read's first access-phase cycle is g - 1 and in
+  g + 2 when it is g + 1;
 * an engine MR read of the entry in g + 1 or g + 2 that finds a single-bit
   error (corrected and counted by the engine read);
 * for a default word of the active set point in cycle g, g + 1 or g + 2, the
@@ -462,6 +462,9 @@ that other write. The writes that drop it are:
 
 An APB write whose first access-phase cycle is g + 3 or later comes after the
 write-back, so the step counts its correction and the APB value is read back.
+An APB read whose first access-phase cycle is g + 2 reads the word before the
+step's write-back, so the read's own write-back is dropped and the step counts
+the correction.
 A word of the active row is corrected by the active row in the cycle of the
 read, so the step that reads it never writes it back or counts it.
 
@@ -599,6 +602,17 @@ Shadow bank            ``0x4000 + 0x1000 * ch + 0x200 * f     RW
 Table and window entries hold the 16 data bits in [15:0]. An MR table entry
 is ``{addr[15:8], opcode[7:0]}``. Reads return the corrected data. A write
 stores the data with freshly computed check bits.
+
+A table read that finds a single-bit error writes the corrected codeword back
+at the end of A1 + 1, and ``SBE_COUNT`` and ``IRQ_STATUS.SBE`` hold the
+correction from A1 + 3. A default word found uncorrectable is rewritten with
+the encoded reset value of its kind at the end of A1 + 1. The write-back is
+dropped, and the read counts nothing, when anything else writes the word at
+the end of A1. At the end of A1 + 1 an APB write, an engine MR read
+correction and a correction or repair of the active row override it, and the
+read again counts nothing. A table scrub write-back in that cycle is the one
+overridden. The word keeps the other write, which is counted by its own
+source.
 
 The MR table resets to zero. The default table resets to the kinds' reset
 values in every set point.
@@ -1373,6 +1387,9 @@ word                                          its write-back, never between, and
                                               A write before the read is itself scrubbed.
 APB table write or engine MR read and the     The table scrub step waits one cycle, and the write's
 table scrub                                   value is kept.
+Write-back of an APB table read and another   The other write is kept and counted. The write-back is
+write of the word                             dropped for a write in A1, and in A1 + 1 it ranks below
+                                              every write but the table scrub's.
 Delta and a poisoned word of its lane         The delta is dropped for the whole lane.
 Training write or correction and a poisoned   The word is not written.
 word
