@@ -25,10 +25,12 @@ Module               Holds
 ``mrw_rsp_filter``   owed and stale counts, give-up and drain, command hold, open FIFO_WR, one a side
 ``mrw_lockstep``     engines A and B, response filters A and B, delay lines, comparator, clear resync
 ``mrw_train_engine`` one training engine
-``mrw_train_seq``    micro-sequencer
+``mrw_train_seq``    micro-sequencer, wiring of its control unit and datapath units
+``mrw_seq_ctrl``     control register, instruction fetch and decode, sequencer state machine
 ``mrw_ucode_pkg``    micro-instruction format and program ROM
 ``mrw_seq_issue``    probe and command issue of the sequencer
 ``mrw_seq_units``    per-unit defaults, Vref defaults and oscillator count of the sequencer
+``mrw_seq_osc_fix``  check and conversion of the closing pass's oscillator correction
 ``mrw_eye_search``   pass counts, votes, coarse and fine search, rescans, centring
 ``mrw_vref_search``  Vref grid of the 2D steps, scores and choice
 ``mrw_pattern``      FIFO data generators, expected data and per-unit checker

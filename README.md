@@ -25,7 +25,8 @@ word puts the block into a safe state with the set point's default trims.
 ```
 
 Each engine (`mrw_train_engine`) holds the micro-programmed sequencer
-(`mrw_train_seq` with `mrw_seq_issue`, `mrw_seq_units` and `mrw_seq_osc_fix`),
+(`mrw_train_seq` with the control unit `mrw_seq_ctrl`, `mrw_seq_issue`, `mrw_seq_units`
+and `mrw_seq_osc_fix`),
 the eye search (`mrw_eye_search` with `mrw_eye_ctrl` and `mrw_eye_units`), the
 Vref grid search (`mrw_vref_search`), the pattern unit (`mrw_pattern`) and the
 drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
@@ -48,7 +49,9 @@ drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
 - Shadow trim store with one RAM bank per channel behind the RAM wrapper (SRAM macros in
   the macro build), an init sweep, a per-bank arbiter, parallel bulk loads, repair of an
   uncorrectable word, and a background scrubber of the shadow banks and of the default
-  and MR tables with an atomic read-correct-write.
+  and MR tables. The table scrubber reads, decodes and writes back in three cycles and
+  drops its write-back when another write reached the word in between, and an APB table
+  read writes its correction back one cycle after the read under the same rule.
 - Trim driver with the active bank, a decoder per word with in-place correction, a
   registered trim bus, and poisoned words: an uncorrectable word is never rewritten by a
   delta, training write or correction, and the bus holds until a load replaces it.
@@ -68,8 +71,14 @@ drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
   checks of calibration, FIFO, CBT and write-leveling responses.
 - Owed-response filter: responses still owed when a job is stopped are consumed before
   the channel's next command, and a FIFO write cut by a stop is finished on the port.
-  Each engine has its own copy inside the lockstep, so its outputs are compared and its
-  state is folded into the signature like any engine state.
+  The port's latency bound is the set point's `STEP_LIMIT`. A channel given up after
+  stale responses drains until it has been quiet for that bound (with a cap on how long
+  traffic can extend it), every beat in the drain is consumed and flagged, and a command
+  left on offer by a stop is stale whenever it is taken, so a late response is never
+  taken for a later command. Each engine has its own copy inside the lockstep, so its
+  outputs are compared and its state is folded into the signature like any engine
+  state. A fault clear that meets a difference between the copies drains every channel
+  and resets both copies before the fault falls, with no block reset.
 - Drift tracking: DQS oscillator measurements in phyupd windows, overlapped across the
   channels (each channel starts, waits its run time and reads on its own), a restoring
   divider, plausibility window and baseline flag, lane steps clamped to 4 taps, phyupd
@@ -145,48 +154,67 @@ unless stated.
 
 Each line is a feature not yet built, a missed or unmeasured target, or a weakness.
 
-- Setup timing is not met: `make synth` reports -47.5 ps worst slack and 75 failing
-  endpoints (from the safe-state fault flop into the eye-search units, and in the APB
-  register file), after two rounds of RTL fixes. The failing set moves between runs.
+- Setup timing is not met: `make synth` reports -11.9 ps worst slack and 5 failing
+  endpoints, from the divider of the closing pass's oscillator correction
+  (`u_osc_fix.u_div_now`) into its control register in both engines, and from the
+  sequencer control register into an active-bank word. Three rounds of RTL fixes took
+  the figure from -59.8 ps and 22 endpoints (table scrubber), then -41.7 ps (trim-driver
+  deltas and the tracker's divider), then -109.7 ps after integration (APB table
+  correction) to this. Results move by tens of picoseconds between small RTL changes.
 - The drift residual target (3 taps from `dfi_init_complete` on, with the drift running
-  through training) is missed for write DQ at TAPS_PER_UI 256 and 4266 MT/s: 5.0 taps
-  over the run and 4.0 at `dfi_init_complete` (`drift_residual` seed 3). The write eye
-  search leaves 3 to 4 taps there, which oscillator tracking cannot see because it
-  follows only changes of the delay. The gate of that build and both trims of the other
-  three builds meet the target since the closing pass hands each re-centred channel to
-  gate tracking and corrects every channel's write DQ from one oscillator run at its end.
-- The `drift_step` proof has not been run since the gate request and the closing-pass
-  handover were added to the tracker, and its harness leaves the two handover inputs
-  undriven, so the gate request is checked in simulation only (`gate_phyupd`,
-  `gate_phyupd_withhold`).
-- Trained centres at TAPS_PER_UI 256 and 4266 MT/s can lie 3 to 4 taps from the true
-  centre (`rate_switch` seed 2, an expected failure, and `train_full` seed 28). The
-  centring target is measured in the default build only.
-- A training at TAPS_PER_UI 256 and 4266 MT/s under drift took 776,045 cycles, above
-  the 600,000-cycle budget that the requirements set for the default build.
+  through training) is missed in two `drift_residual` lines, both expected failures:
+  TAPS_PER_UI 256 at 4266 MT/s (seed 3), write DQ 4.0 taps over the run and 3.0 at
+  `dfi_init_complete`, and the default build at seed 1, write DQ 4.0 taps on one bit of
+  channel 0. In both, a bit leaves training up to 3 taps from its centre and the
+  lane-wide oscillator step adds a tap; oscillator tracking follows only changes of the
+  delay, so it cannot remove a training error. Seed 1 passed at 3.0 taps before
+  testbench processes were added, which changed the simulator's random draws of that
+  seed. Gate residual is 2.5 taps in every build, and NUM_CH 4 and TAPS_PER_UI 256 at
+  533 MT/s meet the target.
+- Trained centres at TAPS_PER_UI 256 and 4266 MT/s miss the 2-tap figure: with P = 7,
+  117 of 200 channels (58.5%) in `make centering` at that build, misses of 3 to 6 taps,
+  worst in write leveling (`rate_switch` seed 2 is an expected failure). The device
+  model's jitter reaches 8 taps there, and the edge rule takes the first window of F
+  passing votes wherever it falls in the band where votes pass by chance. Taking each
+  edge from the passes counted over its fine scan is the proposed fix (design review
+  DR-34); it changes the specification, the reference model and the eye search together
+  and is not built.
+- A training at TAPS_PER_UI 256 and 4266 MT/s took 652,630 to 911,681 cycles with P = 7
+  (median 764,090) in that centring run, above the 600,000-cycle budget that the
+  requirements set for the default build.
 - Write leveling can lock onto the next clock period's transition when jitter gives that
-  high run more coarse points (1 of 200 channels in `make centering`); the reference
-  model picks the same word, so this is the specified largest-run rule applied to
-  periodic feedback.
-- After the stale-response give-up, a late stale response is taken as the response of
-  the next command on that channel. Responses carry no tag, so no rule is sound without
-  a point at which the controller guarantees that nothing is in flight.
-- After an upset of one response filter copy, the two copies can stay apart until
-  traffic brings them together again, so a fault clear before then latches the fault
-  again, and some upsets (an owed count on a quiet channel) need a block reset.
+  high run more coarse points (1 of 200 channels in the last default-build `make
+  centering` before this round); the reference model picks the same word, so this is
+  the specified largest-run rule applied to periodic feedback.
+- A late beat that breaks the port's latency bound after its channel has left the drain,
+  while a later command of that channel is owed, is passed on as that command's
+  response; `RSP_ERR` is set only when the surplus response arrives. The block cannot
+  tell the two apart without a tag. An offer that the port never takes blocks a fault
+  clear's filter reset.
+- The fault clear's resynchronisation controller is kept once and is not in a
+  signature, so an upset of it is not detected.
+- The table-scrub hazard lines (`scrub_race` with `+HAZARD`) also pass on the
+  one-cycle scrubber, so only `make synth` tells the two apart. No line drives the
+  engine MR read into the scrub step or repairs an active-row word with the fault
+  latched during a step.
+- `rsp_held_clear` holds a gate probe across the fault clear; the CBT pattern of the
+  review case is not run.
+- A restore job stopped by its step limit gets no `TRAIN_STATUS`, no default load and
+  no recovery commands, while the specification's recovery paragraph says every job
+  stopped by a step limit is followed by recovery commands and gives no status or
+  reload for that case. The difference was found by reading and has no test.
 - The lockstep proof holds for a netlist in which every undefined RTL value is zero in
-  both copies. With them free, its induction fails. Its whole-state invariant has no
-  simulation twin, and on a loaded machine the proof can run past the 540 s task limit
-  (406 s in the last `make formal`). The drift-step proof runs at one channel, so
-  overlapped measurements are checked in simulation only.
+  both copies; with them free, its induction fails. Its whole-state invariant has no
+  simulation twin, and the pairing of flops relies on their instance names. The
+  drift-step proof runs at one channel, so overlapped measurements are checked in
+  simulation only.
 - Mutants M41 and M44 are waived (the most allowed), each with its reason in
   `dv/mutants/dispositions.tsv`; no equivalence proof was run for either.
-- `make coverage` now runs the training-step and parameter-range lists, with the
-  macro-build lines on a model that reads the SRAM model, but no full run of it has
-  finished yet, so the coverage figure over every list is not known. Every run that
-  ended in the one stopped attempt passed under Verilator.
+- Four cover points are waived with their reasons in `dv/coverage/cover_waivers`: no
+  test trains a channel without a CA or write-leveling eye, puts a double-bit error into
+  an MR-table entry, or writes a table entry by APB while its scrub step is in flight.
 - The reference model does not model step-limit stops or safe-state aborts inside a
-  training job.
+  training job, except the step limit in the closing pass's oscillator wait.
 - The device model keeps the gate window in taps at every data rate, where a real
   window follows read latency and preamble in clock periods.
 - The tests that reach into the shadow banks by backdoor (scrub, store-fault and
@@ -194,13 +222,8 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
 - The fault, drift and scrub lines at non-default parameters run in the simulator only.
 - The eye-search unit testbench drives coarse steps of up to 255 taps, so the two-UI
   step of the closing pass at TAPS_PER_UI 256 runs only in top-level trainings.
-- `mrw_train_seq.sv` is about 950 lines, above the 600-line guide for one module.
-- `make all` is still far beyond its ten-minute aim. Full trainings under Verilator
-  now take 25 s to about 2 minutes instead of 8 to over 30, but `make test JOBS=8`
-  took 37.8 minutes on the shared machine, 35 of them compiling the top-level
-  Verilator model, whose testbench processes come to over 200 MB of C++ that Verilator
-  cannot split (`doc/coverage.rst`). The present compile rule, with every
-  testbench process at -O0 and the slow files unoptimised, has not been timed.
+- `mrw_seq_ctrl.sv`, split out of the sequencer, has about 580 lines of logic in 724,
+  near the 600-line guide; its state machine's types depend on parameters.
 - The SRAM macro's timing model is characterised at 0.7 V and 25 C, not at the slow corner.
 - `make pnr`, equivalence of a routed netlist and the gate-level test are not run yet.
 
