@@ -98,9 +98,12 @@ synth: check-files flow-synth
 
 # FORMAL
 # The SymbiYosys tasks of dv/formal/proofs.txt, one result line each. Any task
-# that fails, is undecided or runs past its time limit fails the target.
+# that fails, is undecided or runs past its time limit fails the target. In CI the
+# proofs share the machine with the test and coverage runs, where the lockstep proof
+# ran past 540 s and took about 20 minutes beside the centring runs, so one task
+# may take 2,400 s.
 FORMAL_LIST    ?= dv/formal/proofs.txt
-FORMAL_TIMEOUT ?= 540
+FORMAL_TIMEOUT ?= 2400
 
 .PHONY: formal
 formal: check-files

@@ -108,7 +108,9 @@ and every cover task reached its covers (lockstep 175 s, window 16 s, decode
 7 s, delta 10 s, drift step 234 s, engine step 78 s). An earlier run of the
 target, at a load average near 60 with the machine's memory used up and
 before the last change to the lockstep wrapper, ran past the 540 s limit in
-the lockstep proof and in the drift-step cover task.
+the lockstep proof and in the drift-step cover task. In a full CI run, beside
+the test and coverage targets, the lockstep proof again ran past 540 s and the
+drift-step cover task took 539 s, so the limit of one task is now 2,400 s.
 
 Properties
 ----------
@@ -231,7 +233,8 @@ Known issues
   the current RTL every flop of the flattened wrapper carries such a name.
 * The lockstep proof is the slowest task. Its two Yosys passes (one to list
   the flops, one to build the model) and its induction step each take minutes
-  on a loaded machine, so it can run past the 540 s limit of one task.
+  on a loaded machine, so it needs more than the 540 s that the other tasks
+  fit in. The limit of one task is 2,400 s.
 
 Simulation
 ----------
