@@ -102,8 +102,8 @@ lists it, one point a line, as the point's name followed by the reason:
 
     dv/checkers/mrw_dfi_chk.sv:c_phyupd_timeout  no test withholds the phyupd acknowledge yet
 
-The reason must have at least three words. The file holds no waiver at
-present.
+The reason must have at least three words. The file holds two waivers at
+present, ``c_ca_no_eye`` and ``c_wl_no_eye``.
 
 Exclusions
 ----------
@@ -189,47 +189,44 @@ against a model without them.
 Results
 -------
 
-The figures below predate the present form of the target. They come from 120
-runs on the coverage models of commit 6452af5 (``make coverage`` with ``TESTS``
-set to the test list without its ``include`` of ``dv/tests/train.txt`` and
-``COVERAGE_FLAGS=--reuse-builds``), so the training-step and parameter-range
-lists are not in them. Every run passed under Verilator, the fault-injection
-and ``randinit`` lines included. The merge step of that run stopped on the
-model self-test's data file, which holds no point. The figures were then merged
-from the same data files with the script's own functions, and the script now
-leaves such a file out. No run of ``make coverage`` over every list has
-finished yet.
+The figures below come from the ``make coverage`` of a full ``.ci/run`` on a
+clean clone, over every list. 214 of its 223 runs were merged. The other nine
+are lines without ``vlt`` that failed under Verilator and are left out: the
+seven macro-build lines (``shadow_fill`` seed 2, ``train_restore`` seeds 41 and
+46, ``freq_change`` seed 47, ``reg_access`` seed 48, ``shadow_to_bus`` seed 51
+and ``train_switch`` seed 54), which stop at time 0 because the testbench's
+shadow backdoor is not available in the macro build under Verilator, and
+``train_stall`` seed 16, whose ``TRAIN_STATUS`` after the time-out reads
+0x300 where 0x100 is expected. Each passes in the simulator.
 
 ==================== ======== ==========
 Unit                 Lines %  Branches %
 ==================== ======== ==========
-``mrw_cfg_tables``    92.41    97.40
-``mrw_fsp_regs``      92.98    95.24
+``mrw_cfg_tables``    96.31    96.97
+``mrw_fsp_regs``      86.55    95.24
 ``mrw_apb_regs``     100.00    98.68
-``mrw_trim_store``    99.54    97.73
-``mrw_trim_driver``   98.04    97.86
-``mrw_recovery``      96.76   100.00
+``mrw_trim_store``    99.54    98.86
+``mrw_trim_driver``  100.00    99.39
+``mrw_recovery``      99.36   100.00
 ``mrw_dfi_ctrl``      95.42    98.46
-``mrw_safe_state``   100.00   100.00
-``mrw_rsp_filter``    97.56    98.21
-``mrw_pattern``       99.42    95.06
-``mrw_eye_ctrl``      96.23    95.81
+``mrw_rsp_filter``    99.14   100.00
+``mrw_pattern``       99.46    96.00
+``mrw_eye_ctrl``      96.02    95.61
 ``mrw_vref_search``   98.41    95.81
 ``mrw_seq_issue``     91.62    96.23
-``mrw_train_seq``     95.85    96.83
 ``mrw_seq_osc_fix``   97.30   100.00
-``mrw_drift_track``   99.46   100.00
-**Total**             97.26    97.42
+``mrw_seq_ctrl``      98.06    97.73
+``mrw_train_seq``    100.00    96.00
+``mrw_drift_track``   99.20   100.00
+``mrw_lockstep``      95.16    95.24
+**Total**             97.82    97.61
 ==================== ======== ==========
 
 Every other unit of ``rtl/mrw.f`` with points is at 100% of both.
-The total is 3480 of 3578 lines and 2827 of 2902 branches.
+The total is 3812 of 3897 lines and 2897 of 2968 branches.
 
-Both cover properties of ``mrw_apb_chk`` were hit (``c_shadow_access``
-10838 times, ``c_error_response`` 14944 times). They were the only cover
-properties in the checkers at that commit. The cover points of the test
-plan (``mrw_cover_chk``) came later and have not been counted under
-Verilator yet.
+52 of the 54 cover points were hit. ``c_ca_no_eye`` and ``c_wl_no_eye`` were
+not, and are waived with their reasons.
 
 The annotated files mark excluded lines ``%000000`` like any other, because
 ``verilator_coverage`` does not read the exclusion file.
@@ -282,14 +279,9 @@ Line numbers below are source line numbers, as in ``uncovered.txt``.
 Known issues
 ------------
 
-* No run of ``make coverage`` over every list has finished, so the line,
-  branch and cover-point figures of this state are not known. One run
-  (``make coverage JOBS=8``, after ``make test JOBS=8``) was stopped after
-  19 minutes for lack of time. Of its 193 runs, 57 ``vlt`` runs were taken
-  from ``make test`` and 126 ran and passed, the full trainings of the
-  training-step list included. Three were still running (``rate_switch``
-  seeds 1 and 3, ``train_restore`` seed 2), and the 7 macro-build lines had
-  not started, because the macro-build model was still compiling.
+* The seven macro-build lines and ``train_stall`` seed 16 fail under
+  Verilator and are left out of the figures (see Results). The cause of the
+  ``train_stall`` difference was not traced.
 * Verilator skips an unchanged model only when its command line is the same,
   which is why its thread count is fixed. A stray build with another job
   count regenerated the ``mrw_tb`` model during that run.

@@ -916,7 +916,7 @@ point.
 ``c_cause_shadow``            safe-state entry with cause 2                  ``scrub_double``
 ``c_cause_active``            safe-state entry with cause 3                  ``poison_delta``
 ``c_cause_default``           safe-state entry with cause 4                  ``bad_default``
-``c_cause_mrt``               safe-state entry with cause 5                  none (waived)
+``c_cause_mrt``               safe-state entry with cause 5                  ``make coverage`` (hit)
 ``c_drift_step_clamped``      a write step of 4 taps from a read whose       ``track_large_drift``
                               offset error was larger
 ``c_gate_step_phyupd``        a gate step lands in a phyupd window that the  ``gate_phyupd``,
@@ -925,30 +925,14 @@ point.
                               give-up
 ``c_shadow_scrub_apb_race``   an APB write to a shadow word within 8 cycles  ``scrub_race``
                               before or 6 after its scrub correction
-``c_table_scrub_apb_race``    a table-scrub correction dropped after an APB  none (waived)
+``c_table_scrub_apb_race``    a table-scrub correction dropped after an APB  ``scrub_race``
                               table write
 ============================= ============================================== ==========================
 
-The simulator reports no cover hits of its own, so we checked the points on
-a copy of the file whose covers print a line when they match, over 37 test
-lines. Every point but the four waived ones was seen hit.
-Five of them were seen only in runs that fail on this tree for reasons
-outside the checkers (the closing pass against the job model, and a phyupd
-request with ``CTRL.TRACK_EN`` clear): ``c_osc_centred``, ``c_phyupd_cut``,
-``c_sbe_in_window``, ``c_drift_step_clamped`` and ``c_gate_step_phyupd``.
-``c_late_beat_in_drain`` was seen only in ``rsp_late``, and
-``c_gate_step_phyupd`` also in ``gate_phyupd``, both run from test lists
-that this tree does not hold yet. ``make coverage`` has not counted the
-points yet.
-=======
-``fault_filter_b_open`` sets the stopped FIFO_WR state in filter B alone,
-in both of its finish copies, while filter A is idle. The state is the one
-filter A held at a real stop between the two beats of a FIFO_WR earlier in
-the same run, so the test needs no knowledge of how the copies are packed.
-The fault must follow, the clear must complete six cycles after the reset
-timed by filter A, hold for 200 cycles, and the gate training of every
-channel must then match the model with no block reset. Filter B must be
-idle afterwards.
+In the last ``make coverage`` run every point was hit except ``c_ca_no_eye``
+and ``c_wl_no_eye``, which are waived with their reasons in
+``dv/coverage/cover_waivers``: no test trains a channel without a CA window or
+a lane without a write-leveling transition.
 
 On the current RTL the lines of ``rsp_held_clear``,
 ``rsp_stuck_valid`` and ``fault_filter_b_open``, the 22-injection lines of

@@ -120,13 +120,14 @@ The Verilator models are built once, with coverage counting on, into `build/vlt`
 reuses both and runs only the remaining lines. Runs start longest first, by the times
 of the previous run in the same output folder.
 
-CI runs `.ci/run` on a clean clone. It runs `make all coverage` beside
-`make coverage-models formal mutants centering`, prints the log of each once both
-have ended, and ends with the test summary line. `make coverage-models` builds the
-models that only the coverage target uses (the macro build of the top level) while
-the test target runs. The centring statistic has a target of its own
-because its 100 runs take about 25 minutes of processor time, too long for
-`make test`.
+CI runs `.ci/run` on a clean clone. It runs three lanes side by side, `make all
+coverage`, `make coverage-models` and `make formal mutants centering`, prints the log
+of each once all have ended, and ends with the test summary line. `make
+coverage-models` builds the models that only the coverage target uses (the macro build
+of the top level) while the test target runs, and the proofs, mutants and centring
+runs need no Verilator model, so they start at once. The centring statistic has a
+target of its own because its 100 runs take about 25 minutes of processor time, too
+long for `make test`.
 
 The tools that run each step, their versions and their command lines are
 described in `tools/README.rst`.
@@ -138,17 +139,18 @@ unless stated.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Initial training of one set point | at most 600,000 cycles | 214,844 cycles (`train_time`, P = 1); 190,637 to 422,878 over the 100 centring runs, median 292,150 | `make test`, `make centering` |
-| Trained centres within 2 taps of the true centre | 95% of 200 channels | 199 of 200 (99.5%); the miss is channel seed 100041 (write leveling, see known issues). TAPS_PER_UI 256 at 4266 MT/s with P = 7: 117 of 200 (58.5%, missed, design review DR-31) | `make centering`; at TAPS_PER_UI 256 with `CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"` |
-| Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | write DQ and gate, worst over the run: default build 3.0 and 2.5 taps, NUM_CH 4 3.0 and 2.5, TAPS_PER_UI 256 at 533 MT/s 1.0 and 2.5 (met); TAPS_PER_UI 256 at 4266 MT/s write DQ 5.0 (missed, see known issues), gate 2.5. Tracking alone from the end of training (`drift_follow`): write DQ 1, gate 2 taps in all four builds | `make test` (`drift_residual`, `drift_follow`) |
-| Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst for engine and response-filter upsets, 3 for store flips | `make test` (`fault_*` lines) |
-| Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -47.5 ps worst, 75 failing endpoints (missed, see known issues) | `make synth` |
-| Cells and area of the default build | | 112,605 cells (17,278 registers), 17,480 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
-| RTL line and branch coverage | 90% each, over every list | not measured over every list yet: `make coverage JOBS=8` was stopped after 19 minutes with 183 of 193 runs passed (126 run, 57 taken from `make test`), 3 still running and the 7 macro-build lines waiting for their model (see `doc/coverage.rst`). Before the training-step and parameter-range lists were added: 95.98% of lines, 96.99% of branches | `make coverage` |
-| CI time, clean clone on eight cores | under 45 minutes (hard limit 120) | not measured as a whole. `make test JOBS=8` took 37.8 minutes (323 passed, 0 failed, 4 expected failures), 35 of them in the top-level Verilator build, on the shared machine at load 30 to 70, so the figure is pessimistic. Estimate: lane `make all coverage` about 60 minutes (test 38, coverage runs about 20, lint and elab a few), the other lane within it (mutants 7 and centring 15 at the last landing, formal not measured), so the 45-minute target is not shown to be met. The last landing before the change took 76 minutes | `make test`, `.ci/run` |
-| Invariants proved | four invariants | lockstep (k-induction, k = 4), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (unbounded), delta size (k-induction, k = 2), SECDED (exhaustive), all unbounded; see `doc/formal.rst` | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor; M34 left the table when its line was rewritten | `make mutants` |
-| Test suite | all pass | 270 lines, 327 runs with the Verilator ones: 323 passed, 4 expected failures (`drift_residual` seeds 2, 3, 5 and `rate_switch` seed 2, see known issues) | `make test` |
+| Initial training of one set point | at most 600,000 cycles | 241,144 cycles (`train_time`, P = 1); 182,281 to 424,878 over the 100 centring runs, median 282,924 | `make test`, `make centering` |
+| Trained centres within 2 taps of the true centre | 95% of 200 channels | 198 of 200 (99.0%); the misses are channel seeds 100015 and 100088 (write leveling on the next clock period, see known issues). TAPS_PER_UI 256 at 4266 MT/s with P = 7: 117 of 200 (58.5%, missed), measured before this round's tracker and filter changes, with the eye search unchanged since | `make centering`; at TAPS_PER_UI 256 with `CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"` |
+| Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | write DQ and gate, worst over the run: NUM_CH 4 3.0 and 2.5 taps, TAPS_PER_UI 256 at 533 MT/s 1.0 and 2.5 (met); default build seed 1 4.0 and 2.5, TAPS_PER_UI 256 at 4266 MT/s 4.0 and 2.5 (write DQ missed, see known issues). Tracking alone from the end of training (`drift_follow`): write DQ 1, gate 2 taps in all four builds | `make test` (`drift_residual`, `drift_follow`) |
+| Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst over the engine, response-filter and store upsets | `make test` (`fault_*` lines) |
+| Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -11.9 ps worst, 5 failing endpoints (missed, see known issues) | `make synth` |
+| Cells and area of the default build | | 114,948 cells (17,758 registers), 17,870 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
+| RTL line and branch coverage | 90% each, over every list | 97.82% of lines, 97.61% of branches over every list; 214 of 223 runs merged, the 7 macro-build lines and `train_stall` seed 16 fail under Verilator and are left out (see known issues); exclusions in `dv/coverage/exclusions` | `make coverage` |
+| Cover points of the test plan | every point hit or waived | 52 of 54 hit, 2 waived with reasons (`dv/coverage/cover_waivers`) | `make coverage` |
+| Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, 1,297 s beside the centring runs), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor | `make mutants` |
+| Test suite | all pass | 306 list lines, 364 runs with the Verilator ones: 361 passed, 0 failed, 3 expected failures (`drift_residual` seeds 1 and 3, `rate_switch` seed 2, see known issues) | `make test` |
+| CI time, clean clone on eight cores | under 45 minutes (hard limit 120) | about 61 minutes (missed): the lane `make all coverage` took 3,627 s, 22 minutes of it the top-level Verilator compile. In that run, with the two-lane form of `.ci/run`, the lockstep proof ran past its 540 s task limit and the lane stopped; the limit is now 2,400 s (the proof took 1,297 s beside the centring runs), and mutants (461 s) and centring (1,330 s) were run beside the first lane by hand. The present three-lane form, which starts the proofs, mutants and centring at once, was not timed as a whole | `.ci/run` |
 
 ## Known issues
 
@@ -183,9 +185,9 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
   (median 764,090) in that centring run, above the 600,000-cycle budget that the
   requirements set for the default build.
 - Write leveling can lock onto the next clock period's transition when jitter gives that
-  high run more coarse points (1 of 200 channels in the last default-build `make
-  centering` before this round); the reference model picks the same word, so this is
-  the specified largest-run rule applied to periodic feedback.
+  high run more coarse points (2 of 200 channels in `make centering`); the reference
+  model picks the same word, so this is the specified largest-run rule applied to
+  periodic feedback.
 - A late beat that breaks the port's latency bound after its channel has left the drain,
   while a later command of that channel is owed, is passed on as that command's
   response; `RSP_ERR` is set only when the surplus response arrives. The block cannot
@@ -225,6 +227,15 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
 - `mrw_seq_ctrl.sv`, split out of the sequencer, has about 580 lines of logic in 724,
   near the 600-line guide; its state machine's types depend on parameters.
 - The SRAM macro's timing model is characterised at 0.7 V and 25 C, not at the slow corner.
+- `.ci/run` takes about an hour on eight cores, against its 45-minute aim, and `make
+  all` takes about as long against its ten minutes: the top-level Verilator model
+  compiles for about 22 minutes, most of it in the testbench's timed processes, which
+  Verilator cannot split. A full training now runs in 25 s to about 2 minutes under
+  Verilator.
+- The seven macro-build lines stop at time 0 under Verilator (the testbench's shadow
+  backdoor is not available there) and `train_stall` seed 16 reads 0x300 from
+  `TRAIN_STATUS` after its time-out where 0x100 is expected under Verilator only, so
+  coverage leaves these eight runs out. The `train_stall` difference was not traced.
 - `make pnr`, equivalence of a routed netlist and the gate-level test are not run yet.
 
 ## Documents
