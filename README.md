@@ -147,10 +147,10 @@ unless stated.
 | Cells and area of the default build | | 114,948 cells (17,758 registers), 17,870 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
 | RTL line and branch coverage | 90% each, over every list | 97.82% of lines, 97.61% of branches over every list; 214 of 223 runs merged, the 7 macro-build lines and `train_stall` seed 16 fail under Verilator and are left out (see known issues); exclusions in `dv/coverage/exclusions` | `make coverage` |
 | Cover points of the test plan | every point hit or waived | 52 of 54 hit, 2 waived with reasons (`dv/coverage/cover_waivers`) | `make coverage` |
-| Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, 1,297 s beside the centring runs), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
+| Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, 350 s in CI), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor | `make mutants` |
 | Test suite | all pass | 306 list lines, 364 runs with the Verilator ones: 361 passed, 0 failed, 3 expected failures (`drift_residual` seeds 1 and 3, `rate_switch` seed 2, see known issues) | `make test` |
-| CI time, clean clone on eight cores | under 45 minutes (hard limit 120) | about 61 minutes (missed): the lane `make all coverage` took 3,627 s, 22 minutes of it the top-level Verilator compile. In that run, with the two-lane form of `.ci/run`, the lockstep proof ran past its 540 s task limit and the lane stopped; the limit is now 2,400 s (the proof took 1,297 s beside the centring runs), and mutants (461 s) and centring (1,330 s) were run beside the first lane by hand. The present three-lane form, which starts the proofs, mutants and centring at once, was not timed as a whole | `.ci/run` |
+| CI time, clean clone on eight cores | under 45 minutes (hard limit 120) | 57 minutes (missed, whole run 3,400 s): lane `make all coverage` 3400 s, lane `make coverage-models` 1,618 s, lane `make formal mutants centering` 1,460 s (lockstep proof 350 s, mutants and centring after it). The top-level Verilator compile, about 27 minutes, sets the floor | `.ci/run` |
 
 ## Known issues
 
@@ -227,9 +227,9 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
 - `mrw_seq_ctrl.sv`, split out of the sequencer, has about 580 lines of logic in 724,
   near the 600-line guide; its state machine's types depend on parameters.
 - The SRAM macro's timing model is characterised at 0.7 V and 25 C, not at the slow corner.
-- `.ci/run` takes about an hour on eight cores, against its 45-minute aim, and `make
-  all` takes about as long against its ten minutes: the top-level Verilator model
-  compiles for about 22 minutes, most of it in the testbench's timed processes, which
+- `.ci/run` takes about 57 minutes on eight cores, against its 45-minute aim, and `make
+  all` takes most of that against its ten minutes: the top-level Verilator model
+  compiles for about 27 minutes, most of it in the testbench's timed processes, which
   Verilator cannot split. A full training now runs in 25 s to about 2 minutes under
   Verilator.
 - The seven macro-build lines stop at time 0 under Verilator (the testbench's shadow
