@@ -1039,6 +1039,19 @@ F is ``MIN_RUN`` and P is ``PASSES`` in every step. The gate search runs
 without rescans, and every other search runs with them, except the searches
 at the grid points of a 2D step.
 
+A jitter of up to ``j`` taps either side of an edge makes the positions
+from ``j`` below the edge to ``j - 1`` above it pass their vote by chance,
+so ``MIN_RUN`` must be at least ``2j`` for the edge count to take in the
+whole band. The settings below meet the centring figure against a device
+whose jitter at 4266 MT/s is up to ``T / 32`` taps (``T`` 64 or more):
+
+=============== ======== =============== ============
+``TAPS_PER_UI`` P        ``COARSE_STEP`` ``MIN_RUN``
+=============== ======== =============== ============
+64 (default)    1 to 7   8               4
+256             7        32              16
+=============== ======== =============== ============
+
 Probes
 ~~~~~~
 
@@ -1074,23 +1087,38 @@ of the step.
 2. Runs. A run is a maximal set of consecutive ``k`` at which the unit
    passes. It qualifies when it has at least ``max(1, ceil(F / S))`` points.
    The unit's chosen run ``[k1, k2]`` is the qualifying run with the most
-   points, the lowest ``k1`` on a tie. A unit with a qualifying run is found
-   in this pass.
+   points, the lowest ``k1`` on a tie. In the WL step it is instead the
+   qualifying run with the lowest ``k1`` of 1 or more, so that the result is
+   the first 0-to-1 transition of the sweep after a failing coarse point. A
+   unit with a chosen run is found in this pass, and ``m = floor((c_k1 +
+   c_k2) / 2)`` is its split point.
 3. Left fine scan. Each unit found in this pass is probed at the
    ``S + F - 1`` positions ``c_k1 - S + 1`` to ``c_k1 + F - 1`` in ascending
    order, one probe per position with every such unit at its own position.
-   Its left edge is the lowest scan position ``x`` such that ``x`` to
-   ``x + F - 1`` all pass. If there is none, the left edge is ``c_k1``.
+   Only the positions up to ``a_L = min(c_k1 + F - 1, m)`` are counted. If
+   the unit passes ``n_L`` of the counted probes, its left edge is
+   ``a_L + 1 - n_L``.
 4. Right fine scan. Each unit found in this pass is probed at
-   ``c_k2 - F + 1`` to ``c_k2 + S - 1`` in ascending order. Its right edge is
-   the highest scan position ``x`` such that ``x - F + 1`` to ``x`` all pass.
-   If there is none, the right edge is ``c_k2``.
+   ``c_k2 - F + 1`` to ``c_k2 + S - 1`` in ascending order. Only the
+   positions from ``a_R = max(c_k2 - F + 1, m + 1)`` on are counted. If the
+   unit passes ``n_R`` of them, its right edge is ``a_R + n_R - 1``.
 5. Rescan. In a search with rescans, when some unit of the step has not been
    found in any pass and ``S`` is 2 or more, another pass runs over exactly
    those units with ``S' = floor(S / 2)`` and ``N' = min(2N - 1, 255)`` from
    the same ``R0``. Otherwise the search ends.
-6. Result. For a found unit, the centre is ``floor((left + right) / 2)`` and
-   the width is ``right - left + 1``. A unit that is not found has width 0.
+6. Result. For a found unit, the width is ``right - left + 1``, which is 0 or
+   more, and the centre is ``floor((left + right) / 2)``. A unit that is not
+   found has width 0.
+
+The edges are counted rather than searched because near an edge a position
+passes its vote by chance. When the jitter is symmetric about the edge and
+its whole band lies within the counted positions, the count places the edge
+without bias, and a single chance vote moves it by one tap. Positions outside
+the counted range are taken as failing on the outer side and passing on the
+inner side. The split point keeps the two counts apart when the eye is
+narrower than the fine scans, and the inner end ``c_k1 + F - 1`` (or
+``c_k2 - F + 1``) bounds the count in a wide eye, so F must be at least the
+width of the jitter band for the count to reach past it.
 
 For even ``S`` the grid of a rescan is the grid of the pass before merged
 with its midpoints. Every point of it is probed again, so no earlier result
@@ -1169,7 +1197,13 @@ WL. An MRW of the WL_ENTER entry, the search over the DQS delays with
 WL_PULSE commands, the results written, and an MRW of the WL_EXIT entry. A
 lane passes a WL_PULSE when all 64 bits of its lane in the response beat are
 1. The result of a lane is its left edge (the 0-to-1 transition of the
-feedback), not the centre.
+feedback), not the centre. The feedback is periodic in the DQS delay, with
+a 0-to-1 transition every clock period, and the lane must lock onto the
+first one after ``R0``. A run that starts at ``R0`` is already high there
+and shows no transition, so the WL step takes the first qualifying run
+after a failing coarse point rather than the largest one (see
+One-dimensional eye search). A lane whose only qualifying run starts at
+``R0`` is not found.
 
 GATE. As described in Read gate step.
 
