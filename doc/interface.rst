@@ -1048,9 +1048,12 @@ whose jitter at 4266 MT/s is up to ``T / 32`` taps (``T`` 64 or more):
 =============== ======== =============== ============
 ``TAPS_PER_UI`` P        ``COARSE_STEP`` ``MIN_RUN``
 =============== ======== =============== ============
-64 (default)    1 to 7   8               4
+64 (default)    3 to 7   8               4
 256             7        32              16
 =============== ======== =============== ============
+
+``PASSES`` 1 is accepted but takes no vote, so one noisy compare inside an
+eye can split its coarse run and move the centre by several taps.
 
 Probes
 ~~~~~~
@@ -1093,13 +1096,14 @@ of the step.
    unit with a chosen run is found in this pass, and ``m = floor((c_k1 +
    c_k2) / 2)`` is its split point.
 3. Left fine scan. Each unit found in this pass is probed at the
-   ``S + F - 1`` positions ``c_k1 - S + 1`` to ``c_k1 + F - 1`` in ascending
-   order, one probe per position with every such unit at its own position.
+   ``S + 2F - 1`` positions ``c_k1 - S - F + 1`` to ``c_k1 + F - 1`` in
+   ascending order, one probe per position with every such unit at its own
+   position.
    Only the positions up to ``a_L = min(c_k1 + F - 1, m)`` are counted. If
    the unit passes ``n_L`` of the counted probes, its left edge is
    ``a_L + 1 - n_L``.
 4. Right fine scan. Each unit found in this pass is probed at
-   ``c_k2 - F + 1`` to ``c_k2 + S - 1`` in ascending order. Only the
+   ``c_k2 - F + 1`` to ``c_k2 + S + F - 1`` in ascending order. Only the
    positions from ``a_R = max(c_k2 - F + 1, m + 1)`` on are counted. If the
    unit passes ``n_R`` of them, its right edge is ``a_R + n_R - 1``.
 5. Rescan. In a search with rescans, when some unit of the step has not been
@@ -1115,10 +1119,19 @@ passes its vote by chance. When the jitter is symmetric about the edge and
 its whole band lies within the counted positions, the count places the edge
 without bias, and a single chance vote moves it by one tap. Positions outside
 the counted range are taken as failing on the outer side and passing on the
-inner side. The split point keeps the two counts apart when the eye is
-narrower than the fine scans, and the inner end ``c_k1 + F - 1`` (or
+inner side. The scan reaches F below the failing coarse point ``c_k1 - S``,
+because that point may itself lie in the jitter band and have failed by
+chance. The split point keeps the two counts apart when the eye is narrower
+than the fine scans, and the inner end ``c_k1 + F - 1`` (or
 ``c_k2 - F + 1``) bounds the count in a wide eye, so F must be at least the
-width of the jitter band for the count to reach past it.
+width of the jitter band for the count to reach past it on both sides.
+
+A chosen run of one coarse point puts the split point at that point. When
+it lies within the jitter band of an edge, chance votes on the far side of
+the split are counted for the wrong edge, and both edges move by up to
+about ``j / 4`` taps in the same direction. The eyes of the centring figure
+span several coarse points, so this concerns only eyes narrower than about
+``2S``.
 
 For even ``S`` the grid of a rescan is the grid of the pass before merged
 with its midpoints. Every point of it is probed again, so no earlier result
@@ -1203,7 +1216,12 @@ first one after ``R0``. A run that starts at ``R0`` is already high there
 and shows no transition, so the WL step takes the first qualifying run
 after a failing coarse point rather than the largest one (see
 One-dimensional eye search). A lane whose only qualifying run starts at
-``R0`` is not found.
+``R0`` is not found. A lane that passes every probe of its left fine scan
+has shown no transition either (a coarse point in the high phase failed by
+chance), so it too gets its default and sets bit 1 of ``TRAIN_STATUS``.
+``R0`` must not lie within the jitter band of a rising transition, where
+a chance vote at ``R0`` decides between that transition and the one a
+clock period later.
 
 GATE. As described in Read gate step.
 
@@ -1264,6 +1282,10 @@ most about ``OSC_RUNTIME`` plus a few hundred cycles old when the job ends.
   after the restore MRWs of every channel and their ``SETTLE`` wait, with the
   bulk-loaded words as the gate words and ``b``. Its range is the same
   (``S = 2T``).
+* The split point of the re-centre is the gate word, so a window that has
+  drifted by more than half its width (the gate word outside it) is found
+  on one side only, and its centre comes out half the window width from the
+  gate word instead of at its true place.
 * The range is two UI because a gate window can be up to 2T wide. With
   ``S = T`` the far edge of such a window leaves the scan as soon as the
   gate has drifted at all, and the re-centre then keeps only part of the
