@@ -122,3 +122,22 @@ flow-versions:
 	@$(SYN_TOOL) --version
 	@$(EQ_TOOL) --version
 	@$(PNR_TOOL) -version
+
+# GATE-LEVEL SIMULATION
+# The netlist of flow-synth on the RVT cell models of the ASAP7 platform and the SRAM
+# model, four-state from unknown values. The models' specify blocks are switched off,
+# so the run has zero delays and no timing checks. Set by the caller: TB (top), GL_TB_F
+# (its file list), NAME, SEED, LOG, and optionally PLUSARGS and C_FILES.
+GL_CELL_DIR     ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS        = $(sort $(wildcard $(GL_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GL_CELL_DIR)/empty.v
+GL_NETLIST      ?= $(SYN_DIR)/$(TOP).v
+GL_SIM_OPTS     = -nospecify $(addprefix -v ,$(GL_CELLS)) $(RAM_MODELS) $(GL_NETLIST)
+
+.PHONY: gl-sim-run
+gl-sim-run:
+	@$(call require_tool,$(SIM_TOOL))
+	@[ -f "$(GL_NETLIST)" ] || { echo "error: no netlist $(GL_NETLIST), run make synth" >&2; exit 1; }
+	@[ -n "$(GL_CELLS)" ] && [ -f "$(GL_CELL_DIR)/empty.v" ] || \
+	  { echo "error: no ASAP7 cell models under $(GL_CELL_DIR)" >&2; exit 1; }
+	$(SIM_TOOL) sim $(GL_SIM_OPTS) -f $(GL_TB_F) $(C_FILES) --top $(TB) --seed $(SEED) \
+	  +TEST=$(NAME) +SEED=$(SEED) $(PLUSARGS) 2>&1 | tee $(LOG)
