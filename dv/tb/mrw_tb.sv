@@ -68,13 +68,29 @@ module mrw_tb
   logic [NUM_LANES*8*16-1:0] trim_rd_dq;
   logic [NUM_LANES*8*16-1:0] trim_wr_dq;
 
-  mrw_top #(
+`ifdef MRW_GATE_LEVEL
+  // The cell models have no delays, so the netlist is clocked a little after the testbench,
+  // which samples its outputs on the same edge. Every input changes on the falling edge.
+  logic dut_clk;
+  assign #1 dut_clk = clk;
+`endif
+
+  // The netlist is the default build and has no parameters
+  mrw_top
+`ifndef MRW_GATE_LEVEL
+  #(
       .NUM_CH      (NUM_CH),
       .LANES_PER_CH(LANES_PER_CH),
       .TAPS_PER_UI (TAPS_PER_UI),
       .NUM_FSP     (NUM_FSP)
-  ) dut (
+  )
+`endif
+  dut (
+`ifdef MRW_GATE_LEVEL
+      .clk              (dut_clk),
+`else
       .clk              (clk),
+`endif
       .rst_n            (rst_n),
       .fault            (fault),
       .irq              (irq),
@@ -469,6 +485,7 @@ module mrw_tb
         fail("dfi_ctrlupd_ack raised a second time for one request");
       if (!ctrl_track_en && !ctrl_gate_req_en && (dfi_phyupd_req & ~prev_phyupd_req) != '0)
         fail("dfi_phyupd_req raised with CTRL.TRACK_EN clear and no gate request expected");
+`ifndef MRW_GATE_LEVEL
       if (!fault_expected && dut.ls_safe_mismatch === 1'b1) fail("lockstep mismatch");
 
       // Training writes
@@ -476,6 +493,7 @@ module mrw_tb
         if (!trim_wr_allowed) fail("training trim write outside a training job");
         q_wr.push_back('{cycle: cycle, wr: dut.eng_drv_trim_wr});
       end
+`endif
 
       // Command transfers
       if (cmd_req_valid === 1'b1 && !offer_pending) begin
@@ -768,7 +786,9 @@ module mrw_tb
       if (cmd_req_valid !== 1'b0 && !held_cmd_pending)
         fail("command offered before dfi_init_start fell");
       if (!trims_unchanged()) fail("trim bus changed before dfi_init_start fell");
+`ifndef MRW_GATE_LEVEL
       if (dut.eng_drv_trim_wr.valid === 1'b1) fail("training write before dfi_init_start fell");
+`endif
       if (dfi_init_complete !== 1'b0) fail("dfi_init_complete high during the frequency change");
     end
     drv_dfi_init_start = 1'b0;
@@ -955,6 +975,13 @@ module mrw_tb
   task automatic expect_wr(int ch, int slot, int mode, int data, string what, output longint at,
                            output bit ok);
     wr_rec_t rec;
+`ifdef MRW_GATE_LEVEL
+    // The netlist has no trim-write port. The probe positions are checked on the trim bus
+    // at every probe command, and the final words after the job.
+    at = 0;
+    ok = 1;
+    return;
+`endif
     pop_wr(rec, ok);
     at = rec.cycle;
     if (!ok) return;
@@ -1024,7 +1051,9 @@ module mrw_tb
           expect_wr(ch, slot[i], mode[i], data[i], $sformatf(
                     "f %0d ch %0d probe %0d write %0d", f, ch, probes, i), at, ok);
           if (!ok) return;
+`ifndef MRW_GATE_LEVEL
           if (at <= last_wr && i > 0) fail("trim writes of one probe out of order");
+`endif
           last_wr = at;
         end
         for (int p = 0; p < cfg_passes[f]; p++) begin
@@ -1172,7 +1201,10 @@ module mrw_tb
     apb_write(REG_IRQ_ENABLE, 32'h3F);
   endtask
 
+  // The netlist has no internal nets, so the feature files that reach into the design, and
+  // those that depend on them, are left out of the gate-level build.
   `include "mrw_tb_tests.svh"
+`ifndef MRW_GATE_LEVEL
   `include "mrw_tb_fault.svh"
   `include "mrw_tb_corner.svh"
   `include "mrw_tb_dfi.svh"
@@ -1185,6 +1217,7 @@ module mrw_tb
   `include "mrw_tb_range.svh"
   `include "mrw_tb_track_step.svh"
   `include "mrw_tb_gate_job.svh"
+`endif
 
   // ---------------------------------------------------------------------
   // TEST CONTROL
@@ -1292,6 +1325,9 @@ module mrw_tb
       "freq_change":   test_freq_change();
       default: begin
         bit ran;
+`ifdef MRW_GATE_LEVEL
+        ran = 0;
+`else
         fault_tests(test_name, ran);
         if (!ran) corner_tests(test_name, ran);
         if (!ran) dfi_tests(test_name, ran);
@@ -1304,6 +1340,7 @@ module mrw_tb
         if (!ran) range_tests(test_name, ran);
         if (!ran) track_step_tests(test_name, ran);
         if (!ran) gate_job_tests(test_name, ran);
+`endif
         if (!ran) fail($sformatf("unknown test %s", test_name));
       end
     endcase
