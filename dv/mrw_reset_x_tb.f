@@ -1,0 +1,1 @@
+dv/tb/mrw_reset_x_tb.sv
