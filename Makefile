@@ -96,6 +96,37 @@ flow-elab flow-elab-macros: check-files
 # SYNTHESIS
 synth: check-files flow-synth
 
+# GATE-LEVEL TESTS
+# The netlist of make synth on the cell models, four-state from unknown values: one training
+# of a set point checked against the reference model, and every output known after reset.
+# gatelevel-sim runs both on the netlist already in build/synth.
+GL_OUT   ?= $(BUILD)/gatelevel
+GL_SEED  ?= 1
+GL_TESTS ?= gate_train:mrw_tb:dv/mrw_gl_tb.f reset_x:mrw_reset_x_tb:dv/mrw_reset_x_tb.f
+
+.PHONY: gatelevel gatelevel-sim
+gatelevel: synth
+	$(MAKE) --no-print-directory gatelevel-sim
+
+gatelevel-sim: check-files check-sim-tool
+	@mkdir -p $(GL_OUT)
+	@c_files=$$(grep -Ev '^[[:space:]]*(#|$$)' $(C_LIST) | tr '\n' ' '); failed=0; \
+	for entry in $(GL_TESTS); do \
+	  IFS=: read -r name tb list <<< "$$entry"; \
+	  log=$(GL_OUT)/$$name.log; start=$$(date +%s.%N); \
+	  set +e; $(MAKE) --no-print-directory gl-sim-run TB=$$tb GL_TB_F=$$list NAME=$$name \
+	    SEED=$(GL_SEED) LOG=$$log C_FILES="$$c_files" > $(GL_OUT)/$$name.make.log 2>&1; rc=$$?; set -e; \
+	  seconds=$$(awk -v a=$$start -v b=$$(date +%s.%N) 'BEGIN { printf "%.1f", b - a }'); \
+	  cycles=$$(sed -n 's/^simulated cycles: \([0-9]*\)$$/\1/p' $$log | tail -1); \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; then \
+	    result=PASS; else result=FAIL; failed=1; fi; \
+	  rate=$$(awk -v c="$$cycles" -v s=$$seconds 'BEGIN { print (c == "" || s <= 0) ? "?" : int(c / s) }'); \
+	  echo "gatelevel: $$name $$result, $${cycles:-?} cycles in $$seconds s with the build, $$rate cycles/s"; \
+	  if [ $$result = FAIL ]; then tail -20 $$log; fi; \
+	done; \
+	[ $$failed -eq 0 ] || { echo "gatelevel: FAILED, logs in $(GL_OUT)" >&2; exit 1; }
+	@echo "gatelevel: passed, logs in $(GL_OUT)"
+
 # FORMAL
 # The SymbiYosys tasks of dv/formal/proofs.txt, one result line each. Any task
 # that fails, is undecided or runs past its time limit fails the target. In CI the

@@ -957,7 +957,43 @@ Target                       What it runs
 ``make coverage``            Line and branch coverage of the RTL under Verilator.
 ``make mutants``             The deliberate test bugs of ``dv/mutants/mutants.tsv``.
 ``make synth``               Synthesis and timing of the default build.
+``make gatelevel``           Synthesis, then the gate-level tests below on its netlist.
 ============================ ==========================================================
+
+Gate-level tests
+----------------
+
+``make gatelevel`` runs two tests on the netlist of ``make synth``, with the
+ASAP7 cell models and the SRAM model and without delays. The simulation is
+four-state, and every flop and RAM word starts unknown. The netlist is clocked
+one time unit after the testbench, which samples its outputs at the same edge.
+
+* ``gate_train`` seed 1 on ``mrw_tb``, built from ``dv/mrw_gl_tb.f`` with
+  ``MRW_GATE_LEVEL`` defined. The MRW and gate-probe commands, the gate trim of
+  every lane at each probe, the final words on the trim bus and in the active
+  and shadow windows, ``SP_VALID``, ``TRAIN_STATUS``, ``STATUS`` and the
+  interrupt are checked against the reference model as in the RTL run.
+* ``reset_x`` on ``mrw_reset_x_tb``. Reset is held for eight cycles from time
+  0 and released, then ``STATUS`` is polled until ``INIT_DONE`` and every
+  active word and its PSLVERR is read against the register model. In reset the
+  outputs must show the values of the specification's Reset section, with the
+  trim bus at the model's reset words. For 3,000 cycles after the release every
+  output must be known. The specification leaves no output undefined after
+  reset, so the data outputs (``apb_prdata``, the command payload and the trim
+  bus) are held to this as well as the control outputs. The same test runs on
+  the RTL in ``make test``.
+
+The netlist has no internal nets, so the gate-level build leaves out the bound
+checkers and every feature file that reaches into the design. This costs the
+following checks, which only the RTL run makes:
+
+* the trim writes of the training (slot, mode, data, order, and the settle time
+  before the first probe command); their effect is still seen in the gate trims
+  at every probe and in the final words;
+* the lockstep mismatch flag, which is seen only through ``fault``;
+* every test of ``dv/tests/train.txt``, whose job scoreboard needs the
+  trim-write stream and the tracking scoreboard. ``gate_train`` is therefore
+  the training that runs on the netlist.
 
 Planned
 -------
