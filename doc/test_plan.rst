@@ -19,6 +19,8 @@ reset_traffic         Reset in mid APB traffic and mid training, the in-reset po
                       cycle after reset.
 boot_random           Boot and training from a random state of every flop, with the
                       comparator quiet throughout (DR-01).
+reset_x               Reset from unknown state: in-reset values, every output known
+                      for 3,000 cycles after the release, active words at reset.
 gate_train            Read-gate training of every lane through both engines, every
                       trim write against the model, random backpressure, windows
                       straddling a UI, narrow windows, a lane without a window.
