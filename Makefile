@@ -117,6 +117,7 @@ gatelevel-sim: check-files check-sim-tool
 	  set +e; $(MAKE) --no-print-directory gl-sim-run TB=$$tb GL_TB_F=$$list NAME=$$name \
 	    SEED=$(GL_SEED) LOG=$$log C_FILES="$$c_files" > $(GL_OUT)/$$name.make.log 2>&1; rc=$$?; set -e; \
 	  seconds=$$(awk -v a=$$start -v b=$$(date +%s.%N) 'BEGIN { printf "%.1f", b - a }'); \
+	  [ -f $$log ] || cp $(GL_OUT)/$$name.make.log $$log; \
 	  cycles=$$(sed -n 's/^simulated cycles: \([0-9]*\)$$/\1/p' $$log | tail -1); \
 	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; then \
 	    result=PASS; else result=FAIL; failed=1; fi; \
