@@ -1172,6 +1172,7 @@ module mrw_tb
     apb_write(REG_IRQ_ENABLE, 32'h3F);
   endtask
 
+  `include "mrw_tb_backdoor.svh"
   `include "mrw_tb_tests.svh"
   `include "mrw_tb_fault.svh"
   `include "mrw_tb_corner.svh"

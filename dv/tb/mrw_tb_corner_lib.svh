@@ -114,31 +114,11 @@ task automatic corner_flip_default(int f, int kind, int mask);
     dut.u_apb_regs.u_cfg_tables.dflt_cw_q[f][kind] ^ TRIM_CW_W'(mask);
 endtask
 
-// A shadow bank sits in a generate scope per channel, so each channel has its own flipper
-event corner_shadow_ev;
-int   corner_shadow_ch;
-int   corner_shadow_index;
-int   corner_shadow_mask;
-
-for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_corner_shadow
-  always @(corner_shadow_ev) begin
-`ifndef MRW_MACROS
-    if (corner_shadow_ch == gch)
-      dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[corner_shadow_index] =
-        dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[corner_shadow_index] ^
-        TRIM_CW_W'(corner_shadow_mask);
-`else
-    fail("shadow RAM backdoor not available in the macro build");
-`endif
-  end
-end
-
 task automatic corner_flip_shadow(int f, int ch, int slot, int mask);
-  fault_expected      = 1;
-  corner_shadow_ch    = ch;
-  corner_shadow_index = f * SLOTS + slot;
-  corner_shadow_mask  = mask;
-  ->corner_shadow_ev;
+  logic [TRIM_CW_W-1:0] word;
+  fault_expected = 1;
+  shadow_read(ch, f * SLOTS + slot, word);
+  shadow_write(ch, f * SLOTS + slot, word ^ TRIM_CW_W'(mask));
 endtask
 
 // ---------------------------------------------------------------------

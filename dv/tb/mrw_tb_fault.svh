@@ -423,24 +423,6 @@ function automatic logic [21:0] fx_flip_mask(int bits);
   return mask;
 endfunction
 
-// Shadow words sit in a generate scope per channel, so each channel has its own flipper
-event fx_shadow_ev;
-int   fx_shadow_ch;
-int   fx_shadow_addr;
-for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_fx_shadow
-  always @(fx_shadow_ev) begin
-    if (fx_shadow_ch == gch) begin
-`ifndef MRW_MACROS
-      fx_flip_value = dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[fx_shadow_addr] ^
-            fx_flip_value;
-      dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[fx_shadow_addr] = fx_flip_value;
-`else
-      fail("shadow RAM backdoor not available in the macro build");
-`endif
-    end
-  end
-end
-
 // Flip the bits of mask in one stored word, away from the clock edge
 task automatic fx_flip(fx_store_e store, int f, int ch, int index, logic [21:0] mask);
   @(posedge clk);
@@ -455,10 +437,8 @@ task automatic fx_flip(fx_store_e store, int f, int ch, int index, logic [21:0] 
     dut.u_trim_driver.active_cw_q[ch][fx_active_word(index)] =
         dut.u_trim_driver.active_cw_q[ch][fx_active_word(index)] ^ mask;
     default: begin
-      fx_shadow_ch   = ch;
-      fx_shadow_addr = f * SLOTS + index;
-      fx_flip_value  = mask;
-      ->fx_shadow_ev;
+      shadow_read(ch, f * SLOTS + index, fx_flip_value);
+      shadow_write(ch, f * SLOTS + index, fx_flip_value ^ mask);
       #1;
     end
   endcase

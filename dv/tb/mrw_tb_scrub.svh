@@ -10,32 +10,18 @@
   logic [NUM_CH-1:0] sc_ram_we;
   int                sc_ram_addr  [NUM_CH];
   logic [      21:0] sc_ram_wdata [NUM_CH];
-  event              sc_mem_ev;
-  int                sc_mem_ch;
-  int                sc_mem_index;
-  logic [      21:0] sc_mem_word;
 
   for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_sc_bank
     assign sc_ram_en[gch]    = dut.u_trim_store.g_bank[gch].u_ram.ram_en;
     assign sc_ram_we[gch]    = dut.u_trim_store.g_bank[gch].u_ram.ram_we;
     assign sc_ram_addr[gch]  = int'(dut.u_trim_store.g_bank[gch].u_ram.ram_addr);
     assign sc_ram_wdata[gch] = 22'(dut.u_trim_store.g_bank[gch].u_ram.ram_wdata);
-    always @(sc_mem_ev) begin
-`ifndef MRW_MACROS
-      if (sc_mem_ch == gch) sc_mem_word = 22'(dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[sc_mem_index]);
-`else
-      fail("shadow RAM backdoor not available in the macro build");
-`endif
-    end
   end
 
   // Stored codeword of one shadow word
   task automatic sc_shadow_cw(int f, int ch, int slot, output logic [21:0] cw);
-    sc_mem_ch    = ch;
-    sc_mem_index = f * SLOTS + slot;
-    ->sc_mem_ev;
+    shadow_read(ch, f * SLOTS + slot, cw);
     #1;
-    cw = sc_mem_word;
   endtask
 
   function automatic logic [21:0] sc_encode(logic [15:0] data);

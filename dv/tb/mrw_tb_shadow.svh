@@ -1,20 +1,12 @@
 // ---------------------------------------------------------------------
 // SHADOW ACCESS
 // ---------------------------------------------------------------------
-// Shadow RAM arrays, one generate scope per channel
 logic [TRIM_CW_W-1:0] sh_mem      [NUM_CH][NUM_FSP*SLOTS];
-event                 sh_mem_ev;
 
-for (genvar gch = 0; gch < NUM_CH; gch++) begin : g_sh_mem
-  always @(sh_mem_ev) begin
-`ifndef MRW_MACROS
-    for (int i = 0; i < NUM_FSP * SLOTS; i++)
-      sh_mem[gch][i] = dut.u_trim_store.g_bank[gch].u_ram.g_array.mem[i];
-`else
-    fail("shadow RAM backdoor not available in the macro build");
-`endif
-  end
-end
+task automatic sh_read_banks();
+  for (int ch = 0; ch < NUM_CH; ch++)
+    for (int i = 0; i < NUM_FSP * SLOTS; i++) shadow_read(ch, i, sh_mem[ch][i]);
+endtask
 
 // ---------------------------------------------------------------------
 // SHADOW_TO_BUS
@@ -109,7 +101,7 @@ task automatic sh_sweep();
   zero_cw   = mrw_model_secded_encode(0);
   defined   = 0;
   undefined = 0;
-  ->sh_mem_ev;
+  sh_read_banks();
   #1;
   @(posedge clk);
   for (int f = 0; f < NUM_FSP; f++) begin

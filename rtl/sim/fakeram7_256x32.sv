@@ -30,4 +30,15 @@ module fakeram7_256x32 (
     end
   end
 
+  // TESTBENCH ACCESS
+  // One word read or written without the clock, for fault injection. Call them away
+  // from a clock edge to avoid a race with the storage process.
+  function automatic logic [31:0] peek(input logic [7:0] addr);
+    return mem[addr];
+  endfunction
+
+  function automatic void poke(input logic [7:0] addr, input logic [31:0] data);
+    mem[addr] = data;
+  endfunction
+
 endmodule
