@@ -1186,6 +1186,7 @@ module mrw_tb
   `include "mrw_tb_range.svh"
   `include "mrw_tb_track_step.svh"
   `include "mrw_tb_gate_job.svh"
+  `include "mrw_tb_error_path.svh"
 
   // ---------------------------------------------------------------------
   // TEST CONTROL
@@ -1305,6 +1306,7 @@ module mrw_tb
         if (!ran) range_tests(test_name, ran);
         if (!ran) track_step_tests(test_name, ran);
         if (!ran) gate_job_tests(test_name, ran);
+        if (!ran) error_path_tests(test_name, ran);
         if (!ran) fail($sformatf("unknown test %s", test_name));
       end
     endcase

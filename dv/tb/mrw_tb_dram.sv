@@ -124,6 +124,7 @@ module mrw_tb_dram
   int                  ca_vopt           [NUM_CH];
   int                  ca_slope          [NUM_CH];
   int                  wl_e              [NUM_CH]       [L];
+  bit                  wl_stuck          [NUM_CH]       [L];  // feedback low at every phase
   int                  g_lo              [NUM_CH]       [L];
   int                  g_hi              [NUM_CH]       [L];
   int                  rd_c              [NUM_CH]       [UNITS];
@@ -235,6 +236,7 @@ module mrw_tb_dram
     ca_slope[ch] = draw(T / 8, T / 4);
     for (int lane = 0; lane < L; lane++) begin
       wl_e[ch][lane] = draw(T, 3 * T / 2);
+      wl_stuck[ch][lane] = 0;
       g_lo[ch][lane] = draw(2 * T, 4 * T);
       g_hi[ch][lane] = g_lo[ch][lane] + draw(T + T / 4, 2 * T) - 1;
       rd_vopt[ch][lane] = draw(44, 60);
@@ -545,7 +547,7 @@ module mrw_tb_dram
             phase = word_linear(trim_wl_dqs[(c*L+lane)*16+:16], "WL DQS trim") + draw_jitter(c) -
                 at_rate(wl_e[c][lane]);
             phase = ((phase % (2 * T)) + 2 * T) % (2 * T);
-            pass[lane] = (phase < T);
+            pass[lane] = (phase < T) && !wl_stuck[c][lane];
             rsp.data[0][lane*64+:64] = pass[lane] ? '1 : '0;
           end
         end
