@@ -605,10 +605,13 @@
       fail("no step error for a DQ without an eye");
   endtask
 
-  // The command port stalls past STEP_LIMIT in the first step of channel 0
+  // The command port stalls past STEP_LIMIT after a few commands. The step that stops is
+  // the one of the first command left on offer. That is channel 0 for every step but the
+  // OSC step alone, whose first channel has only three commands.
   task automatic test_train_stall(int step_en);
     int          limit;
     int          taken;
+    int          stuck_ch;
     logic [31:0] status;
     boot_train(1, step_en);
     limit = $urandom_range(6000, 3000);
@@ -616,12 +619,17 @@
     taken = $urandom_range(12, 4);
     trim_wr_allowed = 1;
     allowed_ops     = 16'h01FF;
+    stuck_ch        = -1;
     q_beat.delete();
     fork
       begin
         while (q_beat.size() < taken) @(posedge clk);
         $display("command port stalled for %0d cycles after %0d commands", limit + 1500, taken);
         dram.stall_ready(limit + 1500);
+        // Sampled between edges, where the offer and ready belong to the same cycle
+        do @(negedge clk); while (!(cmd_req_valid === 1'b1 && cmd_req_ready === 1'b0));
+        stuck_ch = int'(cmd_req_ch);
+        $display("[%0d] ch %0d: op %0d left on offer by the stall", cycle, stuck_ch, cmd_req_op);
       end
     join_none
     dfi_first_init(0, $urandom_range(20, 2));
@@ -674,7 +682,9 @@
       end
     end
     apb_expect(REG_SP_VALID, 32'h0, 32'h1, "SP_VALID after the time-out");
-    apb_expect(REG_TRAIN_STATUS, 32'h100, 32'h0000_7700, "TRAIN_STATUS after the time-out");
+    if (stuck_ch < 0) fail("no command left on offer by the stall");
+    apb_expect(REG_TRAIN_STATUS, 32'h100 | (32'(stuck_ch) << 9), 32'h0000_7700,
+               "TRAIN_STATUS after the time-out");
     apb_expect(REG_IRQ_STATUS, 32'h6, 32'h6, "IRQ_STATUS after the time-out");
     apb_read(REG_STATUS, status);
     check_eq("STATUS.FAULT", longint'(status[1]), 0);
