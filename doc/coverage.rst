@@ -102,8 +102,8 @@ lists it, one point a line, as the point's name followed by the reason:
 
     dv/checkers/mrw_dfi_chk.sv:c_phyupd_timeout  no test withholds the phyupd acknowledge yet
 
-The reason must have at least three words. The file holds two waivers at
-present, ``c_ca_no_eye`` and ``c_wl_no_eye``.
+The reason must have at least three words. The file holds no waiver at
+present.
 
 Exclusions
 ----------
@@ -279,9 +279,15 @@ Line numbers below are source line numbers, as in ``uncovered.txt``.
 Known issues
 ------------
 
-* The seven macro-build lines and ``train_stall`` seed 16 fail under
-  Verilator and are left out of the figures (see Results). The cause of the
-  ``train_stall`` difference was not traced.
+* The seven macro-build lines and ``train_stall`` seed 16 failed under
+  Verilator in the run of the Results and are left out of its figures. The
+  macro-build lines now reach the shadow banks through access functions of
+  the SRAM model. ``train_stall`` seed 16 drew a different stall point in
+  Verilator, because the two simulators draw different random numbers from
+  one seed, and the test expected channel 0 where the specification reports
+  channel 1. The test now takes the channel from the command left on offer.
+  Each of the eight lines passed under Verilator on its own afterwards, and
+  no full ``make coverage`` has been run since.
 * Verilator skips an unchanged model only when its command line is the same,
   which is why its thread count is fixed. A stray build with another job
   count regenerated the ``mrw_tb`` model during that run.

@@ -491,10 +491,16 @@ train_narrow          Read and write eyes narrower than the coarse step, one DQ 
                       each alignment against the coarse grid (DR-07).
 train_no_eye          A DQ with no read eye and one with no write eye: default
                       word, step error, the other bits trained.
+train_no_ca_eye       A channel with no CA window at any Vref: every word and
+                      ``TRAIN_STATUS`` against the model, the model's CA step error
+                      and the channel's CA delay at its default, no fault.
+train_no_wl_edge      A lane whose write-leveling feedback is 0 at every phase: as
+                      above for the WL step and the lane's DQS word.
+train_broken          Both at once, with every step but the oscillator step.
 train_stall           The command port stalls past ``STEP_LIMIT``: time-out with
-                      its channel, defaults on the channel, recovery MRWs of every
-                      channel, the set point left untrained. One line stalls in
-                      each step.
+                      the channel of the first command left on offer, defaults on
+                      the channel, recovery MRWs of every channel, the set point
+                      left untrained. One line stalls in each step.
 train_switch          Switch to an untrained set point after another was trained,
                       and tracked under drift, with a step disabled: every word of
                       the new set point against the model (DR-02).
@@ -647,7 +653,8 @@ Answers of the model:
 * WL_PULSE returns all 64 bits of a lane as 1 when
   ``(x + j - WL_E) mod 2T`` is below ``T`` (the DQS delay in the high half of
   the clock period after the transition), and as 0 otherwise. The true result
-  is ``WL_E``.
+  is ``WL_E``. A lane can be set to answer 0 at every phase, so that it has
+  no transition.
 * GATE_PROBE returns the calibration pattern of the lane when the gate delay
   is inside the lane's gate window, whose edges each move by one tap with the
   test's edge-jitter probability, and corrupted data otherwise.
@@ -890,7 +897,9 @@ point.
                                                                              ``train_osc``
 ``c_<step>_no_eye``           the job ends with the step's error bit set     ``train_no_eye`` (RD and
                                                                              WR steps),
-                                                                             ``sbe_three`` (gate)
+                                                                             ``sbe_three`` (gate),
+                                                                             ``train_no_ca_eye`` (CA),
+                                                                             ``train_no_wl_edge`` (WL)
 ``c_<step>_step_limit``       a step limit stops the job in the step         ``train_stall`` (one line
                                                                              per step)
 ``c_<step>_disabled``         the job ends with the step's ``STEP_EN`` clear ``train_ca`` and the other
@@ -930,9 +939,8 @@ point.
 ============================= ============================================== ==========================
 
 In the last ``make coverage`` run every point was hit except ``c_ca_no_eye``
-and ``c_wl_no_eye``, which are waived with their reasons in
-``dv/coverage/cover_waivers``: no test trains a channel without a CA window or
-a lane without a write-leveling transition.
+and ``c_wl_no_eye``, which no test reached then. ``train_no_ca_eye`` and
+``train_no_wl_edge`` reach them now, and their waivers are removed.
 
 On the current RTL the lines of ``rsp_held_clear``,
 ``rsp_stuck_valid`` and ``fault_filter_b_open``, the 22-injection lines of
