@@ -772,9 +772,10 @@ by 4 taps at 4266 MT/s as well, so the 2-tap target is not met at that build
 and rate. In ``shadow_fill`` the scrubber found the double-bit error 10 to
 1,822 cycles after the write. ``shadow_to_bus``, ``train_switch``,
 ``freq_change`` and ``reg_access`` also run in the macro build. The tests that
-flip or read shadow words through the flop array (``shadow_sweep``,
-``scrub_sbe``, ``scrub_race``, ``scrub_double``, ``fault_store_single``,
-``fault_store_double``, ``bad_default``) do not run there.
+flip or read shadow words by backdoor reach a bank on the SRAM model through
+the model's own access functions, in both simulators. ``scrub_sbe``,
+``shadow_sweep``, ``scrub_double``, ``fault_store_single`` and ``bad_default``
+run in the macro build at one macro, four rows, two rows and a flop bank.
 
 Outside the list, ``rate_switch`` at the default build with seeds 11 to 16 (on
 an earlier revision of the RTL) kept every word of the 533 and 1600 MT/s set
