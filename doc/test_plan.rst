@@ -887,7 +887,8 @@ first such event of a step is counted against the step before it. The OSC step
 searches nothing and its re-centre finds every lane, so it has no no-eye
 point.
 
-============================= ============================================== ===================Label                         What it shows                                  Test line
+============================= ============================================== ==========================
+Label                         What it shows                                  Test line
 ============================= ============================================== ==========================
 ``c_<step>_centred``          the job ends with the step enabled, no error   ``train_ca``, ``train_wl``,
                               bit and no time-out                            ``gate_train``,
@@ -954,6 +955,55 @@ check of the new tests: with the model never marking a command left on
 offer, ``rsp_held_clear`` seed 1 fails on the judged beats, and with the
 model's drain bound removed, ``rsp_stuck_valid`` seed 1 fails on the drain
 end.
+
+Review tests on the RTL before their fixes
+------------------------------------------
+
+Each review test's list lines were run in the simulator on the RTL of the
+parent of its fix commit. The testbench reaches flops and checker signals that
+later commits added, so it does not build on a parent with the parent's file
+list alone. Each run therefore took the parent's checkers, its engine upset
+table and, where the test lives in another file, its fault-injection tests,
+and it left out the cover checker, which holds covers only. Where the
+testbench still named a signal the parent lacks, in code the run does not
+reach or in a table entry, a scratch copy replaced it: the filter-idle probe of
+``rsp_stuck_valid`` in the ``rsp_late`` and gate runs, ``drain_events_q`` in the
+filter upset table of the ``fault_filter_b_open`` run, and ``drain_q``,
+``quiet_left_q`` and ``drain_events_q`` in that table of the ``fault_filter_a``
+and ``fault_filter_b`` runs, each pointed at ``fin_valid_q``. The scratch copies
+are not kept.
+
+======================== =============== ======= ======= ============================================
+Test                     Fix             Parent  Seeds   On the parent
+======================== =============== ======= ======= ============================================
+``rsp_late``             ad04cbf (DR-30) c9afbd3 1, 2, 3 fails: commands offered while the channel
+                                                         drains, handshake complete before the drain
+                                                         ends
+``rsp_late_next_job``    ad04cbf (DR-30) c9afbd3 1, 2    fails, as ``rsp_late``
+``fault_filter_a``,      ad04cbf (DR-31) c9afbd3 1, 2    fails: fault still latched 30,000 cycles
+``fault_filter_b`` (19                                   after the clear, upsets of ``in_rsp_q``,
+injections)                                              ``fifo_open_q``, ``after_stop_q`` and
+                                                         ``live_q``
+``rsp_stuck_valid``      5546373 (DR-41) a5a55e4 1, 2    fails: handshake not complete after 60,000
+                                                         cycles
+``fault_filter_b_open``  5546373 (DR-35) a5a55e4 1, 2    fails: fault still latched 30,000 cycles
+                                                         after the clear
+``rsp_held_clear``       none (DR-36)    a5a55e4 1, 2    passes; the finding changed the
+                                                         specification and left the RTL as it was
+``gate_phyupd``          ffff5e9 (DR-33) 94abbd6 1, 2, 3 fails: ``dfi_phyupd_req`` low where the gate
+                                                         request rule raises it
+``gate_phyupd_withhold`` ffff5e9 (DR-33) 94abbd6 1, 2    fails, as ``gate_phyupd``
+``gate_job_hold``        aaa4c2a (DR-37) 4a017d6 1, 2, 3 fails: gate step applied with a command on
+                                                         offer or a response owed
+======================== =============== ======= ======= ============================================
+
+The gate runs also differ from the model in the commands of the closing pass,
+which the same fix commit reordered. In the ``fault_filter_a`` and
+``fault_filter_b`` runs some upsets fell on the stand-in entries, and the
+22-injection lines were not run there.
+
+The same 23 list lines, the 22-injection lines included, passed in the
+simulator on the current RTL.
 
 Other checks
 ------------
