@@ -280,14 +280,16 @@ Known issues
 ------------
 
 * The seven macro-build lines and ``train_stall`` seed 16 failed under
-  Verilator in the run of the Results and are left out of its figures. The
-  macro-build lines now reach the shadow banks through access functions of
-  the SRAM model. ``train_stall`` seed 16 drew a different stall point in
+  Verilator in the run of the Results and are left out of its figures. Under
+  Verilator the error branches of the old shadow backdoor, which waited on
+  named events, ran at time 0 in the macro build. The backdoor now reaches a
+  bank on the SRAM model through the model's own access functions. ``train_stall`` seed 16 drew a different stall point in
   Verilator, because the two simulators draw different random numbers from
   one seed, and the test expected channel 0 where the specification reports
   channel 1. The test now takes the channel from the command left on offer.
-  Each of the eight lines passed under Verilator on its own afterwards, and
-  no full ``make coverage`` has been run since.
+  Each of the eight lines, and the four backdoor lines added to the default
+  macro build, passed under Verilator on its own afterwards. No full ``make
+  coverage`` has been run since.
 * Verilator skips an unchanged model only when its command line is the same,
   which is why its thread count is fixed. A stray build with another job
   count regenerated the ``mrw_tb`` model during that run.
