@@ -493,10 +493,16 @@ train_narrow          Read and write eyes narrower than the coarse step, one DQ 
                       each alignment against the coarse grid (DR-07).
 train_no_eye          A DQ with no read eye and one with no write eye: default
                       word, step error, the other bits trained.
+train_no_ca_eye       A channel with no CA window at any Vref: every word and
+                      ``TRAIN_STATUS`` against the model, the model's CA step error
+                      and the channel's CA delay at its default, no fault.
+train_no_wl_edge      A lane whose write-leveling feedback is 0 at every phase: as
+                      above for the WL step and the lane's DQS word.
+train_broken          Both at once, with every step but the oscillator step.
 train_stall           The command port stalls past ``STEP_LIMIT``: time-out with
-                      its channel, defaults on the channel, recovery MRWs of every
-                      channel, the set point left untrained. One line stalls in
-                      each step.
+                      the channel of the first command left on offer, defaults on
+                      the channel, recovery MRWs of every channel, the set point
+                      left untrained. One line stalls in each step.
 train_switch          Switch to an untrained set point after another was trained,
                       and tracked under drift, with a step disabled: every word of
                       the new set point against the model (DR-02).
@@ -649,7 +655,8 @@ Answers of the model:
 * WL_PULSE returns all 64 bits of a lane as 1 when
   ``(x + j - WL_E) mod 2T`` is below ``T`` (the DQS delay in the high half of
   the clock period after the transition), and as 0 otherwise. The true result
-  is ``WL_E``.
+  is ``WL_E``. A lane can be set to answer 0 at every phase, so that it has
+  no transition.
 * GATE_PROBE returns the calibration pattern of the lane when the gate delay
   is inside the lane's gate window, whose edges each move by one tap with the
   test's edge-jitter probability, and corrupted data otherwise.
@@ -767,9 +774,10 @@ by 4 taps at 4266 MT/s as well, so the 2-tap target is not met at that build
 and rate. In ``shadow_fill`` the scrubber found the double-bit error 10 to
 1,822 cycles after the write. ``shadow_to_bus``, ``train_switch``,
 ``freq_change`` and ``reg_access`` also run in the macro build. The tests that
-flip or read shadow words through the flop array (``shadow_sweep``,
-``scrub_sbe``, ``scrub_race``, ``scrub_double``, ``fault_store_single``,
-``fault_store_double``, ``bad_default``) do not run there.
+flip or read shadow words by backdoor reach a bank on the SRAM model through
+the model's own access functions, in both simulators. ``scrub_sbe``,
+``shadow_sweep``, ``scrub_double``, ``fault_store_single`` and ``bad_default``
+run in the macro build at one macro, four rows, two rows and a flop bank.
 
 Outside the list, ``rate_switch`` at the default build with seeds 11 to 16 (on
 an earlier revision of the RTL) kept every word of the 533 and 1600 MT/s set
@@ -881,7 +889,8 @@ first such event of a step is counted against the step before it. The OSC step
 searches nothing and its re-centre finds every lane, so it has no no-eye
 point.
 
-============================= ============================================== ===================Label                         What it shows                                  Test line
+============================= ============================================== ==========================
+Label                         What it shows                                  Test line
 ============================= ============================================== ==========================
 ``c_<step>_centred``          the job ends with the step enabled, no error   ``train_ca``, ``train_wl``,
                               bit and no time-out                            ``gate_train``,
@@ -892,7 +901,9 @@ point.
                                                                              ``train_osc``
 ``c_<step>_no_eye``           the job ends with the step's error bit set     ``train_no_eye`` (RD and
                                                                              WR steps),
-                                                                             ``sbe_three`` (gate)
+                                                                             ``sbe_three`` (gate),
+                                                                             ``train_no_ca_eye`` (CA),
+                                                                             ``train_no_wl_edge`` (WL)
 ``c_<step>_step_limit``       a step limit stops the job in the step         ``train_stall`` (one line
                                                                              per step)
 ``c_<step>_disabled``         the job ends with the step's ``STEP_EN`` clear ``train_ca`` and the other
@@ -932,9 +943,8 @@ point.
 ============================= ============================================== ==========================
 
 In the last ``make coverage`` run every point was hit except ``c_ca_no_eye``
-and ``c_wl_no_eye``, which are waived with their reasons in
-``dv/coverage/cover_waivers``: no test trains a channel without a CA window or
-a lane without a write-leveling transition.
+and ``c_wl_no_eye``, which no test reached then. ``train_no_ca_eye`` and
+``train_no_wl_edge`` reach them now, and their waivers are removed.
 
 On the current RTL the lines of ``rsp_held_clear``,
 ``rsp_stuck_valid`` and ``fault_filter_b_open``, the 22-injection lines of
@@ -947,6 +957,55 @@ check of the new tests: with the model never marking a command left on
 offer, ``rsp_held_clear`` seed 1 fails on the judged beats, and with the
 model's drain bound removed, ``rsp_stuck_valid`` seed 1 fails on the drain
 end.
+
+Review tests on the RTL before their fixes
+------------------------------------------
+
+Each review test's list lines were run in the simulator on the RTL of the
+parent of its fix commit. The testbench reaches flops and checker signals that
+later commits added, so it does not build on a parent with the parent's file
+list alone. Each run therefore took the parent's checkers, its engine upset
+table and, where the test lives in another file, its fault-injection tests,
+and it left out the cover checker, which holds covers only. Where the
+testbench still named a signal the parent lacks, in code the run does not
+reach or in a table entry, a scratch copy replaced it: the filter-idle probe of
+``rsp_stuck_valid`` in the ``rsp_late`` and gate runs, ``drain_events_q`` in the
+filter upset table of the ``fault_filter_b_open`` run, and ``drain_q``,
+``quiet_left_q`` and ``drain_events_q`` in that table of the ``fault_filter_a``
+and ``fault_filter_b`` runs, each pointed at ``fin_valid_q``. The scratch copies
+are not kept.
+
+======================== =============== ======= ======= ============================================
+Test                     Fix             Parent  Seeds   On the parent
+======================== =============== ======= ======= ============================================
+``rsp_late``             ad04cbf (DR-30) c9afbd3 1, 2, 3 fails: commands offered while the channel
+                                                         drains, handshake complete before the drain
+                                                         ends
+``rsp_late_next_job``    ad04cbf (DR-30) c9afbd3 1, 2    fails, as ``rsp_late``
+``fault_filter_a``,      ad04cbf (DR-31) c9afbd3 1, 2    fails: fault still latched 30,000 cycles
+``fault_filter_b`` (19                                   after the clear, upsets of ``in_rsp_q``,
+injections)                                              ``fifo_open_q``, ``after_stop_q`` and
+                                                         ``live_q``
+``rsp_stuck_valid``      5546373 (DR-41) a5a55e4 1, 2    fails: handshake not complete after 60,000
+                                                         cycles
+``fault_filter_b_open``  5546373 (DR-35) a5a55e4 1, 2    fails: fault still latched 30,000 cycles
+                                                         after the clear
+``rsp_held_clear``       none (DR-36)    a5a55e4 1, 2    passes; the finding changed the
+                                                         specification and left the RTL as it was
+``gate_phyupd``          ffff5e9 (DR-33) 94abbd6 1, 2, 3 fails: ``dfi_phyupd_req`` low where the gate
+                                                         request rule raises it
+``gate_phyupd_withhold`` ffff5e9 (DR-33) 94abbd6 1, 2    fails, as ``gate_phyupd``
+``gate_job_hold``        aaa4c2a (DR-37) 4a017d6 1, 2, 3 fails: gate step applied with a command on
+                                                         offer or a response owed
+======================== =============== ======= ======= ============================================
+
+The gate runs also differ from the model in the commands of the closing pass,
+which the same fix commit reordered. In the ``fault_filter_a`` and
+``fault_filter_b`` runs some upsets fell on the stand-in entries, and the
+22-injection lines were not run there.
+
+The same 23 list lines, the 22-injection lines included, passed in the
+simulator on the current RTL.
 
 Other checks
 ------------

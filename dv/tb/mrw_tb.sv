@@ -1205,6 +1205,7 @@ module mrw_tb
   // those that depend on them, are left out of the gate-level build.
   `include "mrw_tb_tests.svh"
 `ifndef MRW_GATE_LEVEL
+  `include "mrw_tb_backdoor.svh"
   `include "mrw_tb_fault.svh"
   `include "mrw_tb_corner.svh"
   `include "mrw_tb_dfi.svh"
@@ -1217,6 +1218,7 @@ module mrw_tb
   `include "mrw_tb_range.svh"
   `include "mrw_tb_track_step.svh"
   `include "mrw_tb_gate_job.svh"
+  `include "mrw_tb_error_path.svh"
 `endif
 
   // ---------------------------------------------------------------------
@@ -1340,6 +1342,7 @@ module mrw_tb
         if (!ran) range_tests(test_name, ran);
         if (!ran) track_step_tests(test_name, ran);
         if (!ran) gate_job_tests(test_name, ran);
+        if (!ran) error_path_tests(test_name, ran);
 `endif
         if (!ran) fail($sformatf("unknown test %s", test_name));
       end
