@@ -125,7 +125,7 @@ Excluded                                          Reason
                                                   counted
 branches of ``slot_kind`` (``mrw_pkg``)           as ``word_index``, and the falling counts of the
                                                   following ``else`` arms show every arm is taken
-``offset_add`` (``mrw_trim_driver``)              a ``case`` arm holding only a ``return`` is never
+``offset_add`` (``mrw_trim_delta``)               a ``case`` arm holding only a ``return`` is never
                                                   counted
 ``item_entry`` (``mrw_recovery``)                 as ``offset_add``
 ================================================= =====================================================

@@ -94,7 +94,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - 56
      - ``make formal``
    * - A delta moves a delay by at most 4 taps
-     - ``mrw_trim_driver``
+     - ``mrw_trim_driver`` with ``mrw_trim_delta``
      - T = 32
      - smtbmc bitwuzla
      - k-induction, k = 2, unbounded

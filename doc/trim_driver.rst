@@ -138,6 +138,33 @@ the delay add and the two of the offset add raise ``drv_regs_delta_sat`` in
 the next cycle, for a delta that was taken. Only the words the delta writes
 count, so for a gate delta the seven unused delay adders are ignored.
 
+Delta unit
+~~~~~~~~~~
+
+The lane check, the shared adders and the flags above sit in
+``mrw_trim_delta``, which holds no flops. The driver keeps the word update,
+so the priority of the sources, the late window select and the dirty bits
+stay in one place. Words are passed as flat vectors in word order, and the
+unit finds each word's kind and lane from the slot table that the driver
+passes as the parameter ``WORD_SLOT``.
+
+========================== === =========================== ===================================================
+Port                       Dir Type                        Meaning
+========================== === =========================== ===================================================
+``drv_delta_req``          in  trim_delta_t                ``eng_drv_delta``
+``drv_delta_freeze``       in  logic                       ``safe_drv_freeze``
+``drv_delta_win_open``     in  [NUM_CH-1:0]                ``dfi_drv_win_open``
+``drv_delta_word_data``    in  trim_data_t [NUM_CH][WORDS] decoded data of every word
+``drv_delta_word_bad``     in  [NUM_CH][WORDS]             the word is uncorrectable or poisoned
+``delta_drv_target``       out [NUM_CH][WORDS]             the delta writes the word if its window is open
+``delta_drv_cw``           out trim_cw_t [NUM_CH][WORDS]   new codeword of each target word
+``delta_drv_word_sat``     out [NUM_CH][WORDS]             the add saturated for that word
+``delta_drv_at_limit``     out [NUM_CH][WORDS]             the word already holds a saturation value
+``delta_drv_zero_holds``   out [NUM_CH][WORDS]             a zero step leaves the word as it is
+``delta_drv_step_zero``    out logic                       the step is 0
+``delta_drv_sat``          out logic                       a target word in an open window saturated
+========================== === =========================== ===================================================
+
 Correction
 ~~~~~~~~~~
 

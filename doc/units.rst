@@ -19,6 +19,7 @@ Module               Holds
 ``mrw_cfg_tables``   MR table and default table with SECDED and scrubbing, inside ``mrw_apb_regs``
 ``mrw_trim_store``   shadow banks, per-bank arbiter, init sweep, scrubber
 ``mrw_trim_driver``  active bank, decoders, trim bus, gating, loads, mirror
+``mrw_trim_delta``   delta datapath of the driver, combinational, inside ``mrw_trim_driver``
 ``mrw_dfi_ctrl``     DFI handshake, job selection, update windows
 ``mrw_safe_state``   fault latch, cause capture, freeze, default load
 ``mrw_recovery``     training-mode exits and default Vref MRWs after an abort, FIFO_WR finish offer
@@ -286,6 +287,12 @@ Port                     Dir Type                        Meaning
 ``drv_store_mir_cw``     out trim_cw_t [NUM_CH-1:0]
 ``store_drv_mir_ready``  in  [NUM_CH-1:0]                the mirror write is taken this cycle
 ======================== === =========================== ==================================================
+
+The delta datapath is a unit of its own, ``mrw_trim_delta``, with no flops.
+It takes the engine's delta, the freeze, the windows and the decoded data and
+bad flags of every word, and it returns the words the delta writes with their
+new codewords and the flags the word update and the dirty bits need (see
+*Trim driver*, section "Delta").
 
 A word is marked dirty by every training write and every delta that changes
 it, and by ``dfi_drv_mirror_all``. The mirror walker writes the lowest dirty

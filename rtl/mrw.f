@@ -8,6 +8,7 @@ rtl/mrw_cfg_tables.sv
 rtl/mrw_fsp_regs.sv
 rtl/mrw_apb_regs.sv
 rtl/mrw_trim_store.sv
+rtl/mrw_trim_delta.sv
 rtl/mrw_trim_driver.sv
 rtl/mrw_recovery.sv
 rtl/mrw_dfi_ctrl.sv

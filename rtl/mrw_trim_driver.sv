@@ -70,9 +70,6 @@ module mrw_trim_driver
 
   localparam int unsigned LANE0_WORDS = LANE_WORDS + CH_WORDS;
   localparam int unsigned WORDS = LANE_WORDS * LANES_PER_CH + CH_WORDS;
-  localparam int unsigned TAP_SUM_W = 10;
-  localparam int unsigned OFS_SUM_W = TRIM_DATA_W + 1;
-  localparam int unsigned STEP_W = 4;
   localparam int unsigned CH_COUNT_W = $clog2(WORDS + 1);
   // At least one bit above the output, so the clamp compare is never constant
   localparam int unsigned SUM_COUNT_W = ($clog2(
@@ -81,10 +78,6 @@ module mrw_trim_driver
       NUM_CH * WORDS + 1
   ) : SBE_COUNT_W + 1;
   localparam int unsigned SBE_COUNT_MAX = (1 << SBE_COUNT_W) - 1;
-
-  localparam logic signed [TAP_SUM_W-1:0] TAPS = TAP_SUM_W'(TAPS_PER_UI);
-  localparam logic [7:0] TAP_MAX = 8'(TAPS_PER_UI - 1);
-  localparam logic [7:0] UI_MAX = 8'hFF;
 
   typedef logic [WORDS-1:0][SLOT_W-1:0] word_slot_vec_t;
   typedef trim_cw_t [WORDS-1:0] word_cw_vec_t;
@@ -124,22 +117,6 @@ module mrw_trim_driver
   localparam word_slot_vec_t WORD_SLOT = slot_table();
   localparam word_cw_vec_t WORD_RESET_CW = reset_table(WORD_SLOT);
   localparam int unsigned CA_DLY_WORD = word_index(0, SLOT_CA_DLY);
-
-  // ---------------------------------------------------------------------
-  // DELAY AND OFFSET ARITHMETIC
-  // ---------------------------------------------------------------------
-  // Signed tap count, saturating at the ends of the 16-bit range
-  function automatic trim_data_t offset_add(input trim_data_t word, input logic [STEP_W-1:0] step,
-                                            output logic saturated);
-    logic [OFS_SUM_W-1:0] sum;
-    sum = {word[TRIM_DATA_W-1], word} + {{(OFS_SUM_W - STEP_W) {step[STEP_W-1]}}, step};
-    saturated = (sum[OFS_SUM_W-1-:2] == 2'b01) || (sum[OFS_SUM_W-1-:2] == 2'b10);
-    case (sum[OFS_SUM_W-1-:2])
-      2'b01:   return 16'h7FFF;
-      2'b10:   return 16'h8000;
-      default: return sum[TRIM_DATA_W-1:0];
-    endcase
-  endfunction
 
   // ---------------------------------------------------------------------
   // ACTIVE WORDS AND DECODERS
@@ -196,232 +173,34 @@ module mrw_trim_driver
   // ---------------------------------------------------------------------
   // DELTA DATAPATH
   // ---------------------------------------------------------------------
-  logic                             delta_ready;  // a delta that the open window takes
-  logic                             delta_lane_bad;
   logic     [NUM_CH-1:0][WORDS-1:0] delta_target;  // words the delta writes in an open window
   trim_cw_t [NUM_CH-1:0][WORDS-1:0] delta_cw;
   logic     [NUM_CH-1:0][WORDS-1:0] delta_word_sat;
+  logic     [NUM_CH-1:0][WORDS-1:0] delta_at_limit;
+  logic     [NUM_CH-1:0][WORDS-1:0] delta_zero_holds;
+  logic                             delta_step_zero;
   logic                             delta_sat;
 
-  // Lane check
-  // A lane with a poisoned target word takes no part of the delta, so the lane
-  // never holds a mix of moved and unmoved delays.
-  always_comb begin
-    delta_ready    = 1'b0;
-    delta_lane_bad = 1'b0;
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      for (int unsigned lane = 0; lane < LANES_PER_CH; lane++) begin
-        if ((eng_drv_delta.ch == CH_W'(ch)) && (eng_drv_delta.lane == LANE_W'(lane))) begin
-          if (eng_drv_delta.gate) begin
-            delta_lane_bad = word_bad[ch][word_index(lane, SLOT_GATE)] ||
-                word_bad[ch][word_index(lane, SLOT_GATE_OFS)];
-          end else begin
-            delta_lane_bad = word_bad[ch][word_index(lane, SLOT_WR_OFS)];
-            for (int unsigned dq = 0; dq < DQ_PER_LANE; dq++) begin
-              delta_lane_bad |= word_bad[ch][word_index(lane, SLOT_WR_DQ0+dq)];
-            end
-          end
-          delta_ready = eng_drv_delta.valid && !safe_drv_freeze && !delta_lane_bad;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      for (int unsigned w = 0; w < WORDS; w++) begin
-        trim_kind_e kind;
-        logic       kind_hit;
-        kind = slot_kind(WORD_SLOT[w]);
-        if (eng_drv_delta.gate) begin
-          kind_hit = (kind == KIND_GATE) || (kind == KIND_GATE_OFS);
-        end else begin
-          kind_hit = (kind == KIND_WR_DQ) || (kind == KIND_WR_OFS);
-        end
-        delta_target[ch][w] = delta_ready && kind_hit && (eng_drv_delta.ch == CH_W'(ch))
-                              && (eng_drv_delta.lane == LANE_W'(WORD_SLOT[w][SLOT_W-1:5]));
-      end
-    end
-  end
-
-  // Shared adders
-  // One lane of one channel moves per cycle, so the arithmetic is shared. The
-  // operands are picked by an AND-OR of one-hot lane selects rather than a
-  // chain of compares, because the lane follows the open window in the cycle.
-  logic       [     NUM_CH-1:0][LANES_PER_CH-1:0] delta_lane_sel;
-  trim_data_t [DQ_PER_LANE-1:0]                   delta_delay_in;
-  trim_data_t                                     delta_ofs_in;
-  trim_cw_t   [DQ_PER_LANE-1:0]                   delta_delay_cw;
-  logic       [DQ_PER_LANE-1:0]                   delta_delay_sat;
-  trim_data_t                                     delta_ofs_out;
-  trim_cw_t                                       delta_ofs_cw;
-  logic                                           delta_ofs_sat;
-
-  always_comb begin
-    delta_delay_in = '0;
-    delta_ofs_in   = '0;
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      for (int unsigned lane = 0; lane < LANES_PER_CH; lane++) begin
-        logic write_sel;
-        logic gate_sel;
-        delta_lane_sel[ch][lane] = (eng_drv_delta.ch == CH_W'(ch))
-                                   && (eng_drv_delta.lane == LANE_W'(lane));
-        write_sel = delta_lane_sel[ch][lane] && !eng_drv_delta.gate;
-        gate_sel = delta_lane_sel[ch][lane] && eng_drv_delta.gate;
-        for (int unsigned dq = 0; dq < DQ_PER_LANE; dq++) begin
-          delta_delay_in[dq] |= word_data[ch][word_index(lane, SLOT_WR_DQ0+dq)] &
-              {TRIM_DATA_W{write_sel}};
-        end
-        delta_delay_in[0] |= word_data[ch][word_index(lane, SLOT_GATE)] & {TRIM_DATA_W{gate_sel}};
-        delta_ofs_in |= (word_data[ch][word_index(
-            lane, SLOT_WR_OFS
-        )] & {TRIM_DATA_W{write_sel}}) | (word_data[ch][word_index(
-            lane, SLOT_GATE_OFS
-        )] & {TRIM_DATA_W{gate_sel}});
-      end
-    end
-  end
-
-  // Delay adders
-  // Split-form add with one carry or borrow across the UI boundary, saturating
-  // at {0, 0} and {255, T-1}. The three outcomes are encoded in parallel with
-  // the compares that choose one, so the choice selects finished codewords.
-  localparam trim_cw_t DELAY_FLOOR_CW = secded_encode('0);
-  localparam trim_cw_t DELAY_CEILING_CW = secded_encode({UI_MAX, TAP_MAX});
-
-  logic       [DQ_PER_LANE-1:0] delta_borrow;
-  logic       [DQ_PER_LANE-1:0] delta_carry;
-  logic       [DQ_PER_LANE-1:0] delta_ui_low;
-  logic       [DQ_PER_LANE-1:0] delta_ui_high;
-  trim_data_t [DQ_PER_LANE-1:0] delta_keep_data;
-  trim_data_t [DQ_PER_LANE-1:0] delta_borrow_data;
-  trim_data_t [DQ_PER_LANE-1:0] delta_carry_data;
-  trim_cw_t   [DQ_PER_LANE-1:0] delta_keep_cw;
-  trim_cw_t   [DQ_PER_LANE-1:0] delta_borrow_cw;
-  trim_cw_t   [DQ_PER_LANE-1:0] delta_carry_cw;
-
-  always_comb begin
-    for (int unsigned dq = 0; dq < DQ_PER_LANE; dq++) begin
-      logic signed [TAP_SUM_W-1:0] tap_sum;
-      logic        [          7:0] ui;
-      ui = delta_delay_in[dq][15:8];
-      tap_sum = $signed({2'b00, delta_delay_in[dq][7:0]}) +
-          $signed({{(TAP_SUM_W - STEP_W) {eng_drv_delta.step[STEP_W-1]}}, eng_drv_delta.step});
-      delta_borrow[dq] = (tap_sum < 0);
-      delta_carry[dq] = (tap_sum >= TAPS);
-      delta_ui_low[dq] = (ui == '0);
-      delta_ui_high[dq] = (ui == UI_MAX);
-      delta_keep_data[dq] = {ui, tap_sum[7:0]};
-      delta_borrow_data[dq] = {ui - 1'b1, 8'(tap_sum + TAPS)};
-      delta_carry_data[dq] = {ui + 1'b1, 8'(tap_sum - TAPS)};
-      delta_delay_sat[dq] = (delta_borrow[dq] && delta_ui_low[dq])
-                            || (delta_carry[dq] && delta_ui_high[dq]);
-    end
-  end
-
-  for (genvar dq = 0; dq < DQ_PER_LANE; dq++) begin : g_delta_enc
-    mrw_secded_enc u_keep_enc (
-        .enc_data_in     (delta_keep_data[dq]),
-        .enc_codeword_out(delta_keep_cw[dq])
-    );
-
-    mrw_secded_enc u_borrow_enc (
-        .enc_data_in     (delta_borrow_data[dq]),
-        .enc_codeword_out(delta_borrow_cw[dq])
-    );
-
-    mrw_secded_enc u_carry_enc (
-        .enc_data_in     (delta_carry_data[dq]),
-        .enc_codeword_out(delta_carry_cw[dq])
-    );
-  end
-
-  // The outcomes are exclusive, so an AND-OR picks one.
-  always_comb begin
-    for (int unsigned dq = 0; dq < DQ_PER_LANE; dq++) begin
-      logic keep_sel;
-      logic borrow_sel;
-      logic carry_sel;
-      logic floor_sel;
-      logic ceiling_sel;
-      keep_sel = !delta_borrow[dq] && !delta_carry[dq];
-      borrow_sel = delta_borrow[dq] && !delta_ui_low[dq];
-      carry_sel = delta_carry[dq] && !delta_ui_high[dq];
-      floor_sel = delta_borrow[dq] && delta_ui_low[dq];
-      ceiling_sel = delta_carry[dq] && delta_ui_high[dq];
-      delta_delay_cw[dq] = (delta_keep_cw[dq] & {TRIM_CW_W{keep_sel}})
-                           | (delta_borrow_cw[dq] & {TRIM_CW_W{borrow_sel}})
-                           | (delta_carry_cw[dq] & {TRIM_CW_W{carry_sel}})
-                           | (DELAY_FLOOR_CW & {TRIM_CW_W{floor_sel}})
-                           | (DELAY_CEILING_CW & {TRIM_CW_W{ceiling_sel}});
-    end
-  end
-
-  // Offset adder
-  always_comb begin
-    delta_ofs_out = offset_add(delta_ofs_in, eng_drv_delta.step, delta_ofs_sat);
-  end
-
-  mrw_secded_enc u_ofs_enc (
-      .enc_data_in     (delta_ofs_out),
-      .enc_codeword_out(delta_ofs_cw)
+  mrw_trim_delta #(
+      .NUM_CH      (NUM_CH),
+      .LANES_PER_CH(LANES_PER_CH),
+      .TAPS_PER_UI (TAPS_PER_UI),
+      .WORDS       (WORDS),
+      .WORD_SLOT   (WORD_SLOT)
+  ) u_delta (
+      .drv_delta_req       (eng_drv_delta),
+      .drv_delta_freeze    (safe_drv_freeze),
+      .drv_delta_win_open  (dfi_drv_win_open),
+      .drv_delta_word_data (word_data),
+      .drv_delta_word_bad  (word_bad),
+      .delta_drv_target    (delta_target),
+      .delta_drv_cw        (delta_cw),
+      .delta_drv_word_sat  (delta_word_sat),
+      .delta_drv_at_limit  (delta_at_limit),
+      .delta_drv_zero_holds(delta_zero_holds),
+      .delta_drv_step_zero (delta_step_zero),
+      .delta_drv_sat       (delta_sat)
   );
-
-  // Each word takes the adder output of its kind.
-  always_comb begin
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      for (int unsigned w = 0; w < WORDS; w++) begin
-        trim_kind_e       kind;
-        logic       [2:0] dq;
-        kind = slot_kind(WORD_SLOT[w]);
-        dq = WORD_SLOT[w][2:0];
-        delta_cw[ch][w] = delta_ofs_cw;
-        delta_word_sat[ch][w] = delta_ofs_sat;
-        if (kind == KIND_WR_DQ) begin
-          delta_cw[ch][w]       = delta_delay_cw[dq];
-          delta_word_sat[ch][w] = delta_delay_sat[dq];
-        end else if (kind == KIND_GATE) begin
-          delta_cw[ch][w]       = delta_delay_cw[0];
-          delta_word_sat[ch][w] = delta_delay_sat[0];
-        end
-      end
-    end
-  end
-
-  // Words a delta leaves as they are
-  // A delta changes its word unless the step is zero on a normalised word, or
-  // the add saturates at the value the word already holds. Both are known
-  // from the word alone, so the dirty bit does not wait for a compare of the
-  // sum.
-  logic [NUM_CH-1:0][WORDS-1:0] delta_at_limit;
-  logic [NUM_CH-1:0][WORDS-1:0] delta_zero_holds;
-  logic                         delta_step_zero;
-
-  always_comb begin
-    delta_step_zero = (eng_drv_delta.step == '0);
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      for (int unsigned w = 0; w < WORDS; w++) begin
-        trim_kind_e kind;
-        kind = slot_kind(WORD_SLOT[w]);
-        if ((kind == KIND_WR_DQ) || (kind == KIND_GATE)) begin
-          delta_at_limit[ch][w] = (word_data[ch][w] == '0)
-                                  || (word_data[ch][w] == {UI_MAX, TAP_MAX});
-          delta_zero_holds[ch][w] = ({2'b00, word_data[ch][w][7:0]} < TAP_SUM_W'(TAPS));
-        end else begin
-          delta_at_limit[ch][w] = (word_data[ch][w] == 16'h7FFF) || (word_data[ch][w] == 16'h8000);
-          delta_zero_holds[ch][w] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Only the words the delta writes count, and only in an open window.
-  always_comb begin
-    delta_sat = 1'b0;
-    for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
-      delta_sat |= dfi_drv_win_open[ch] && |(delta_target[ch] & delta_word_sat[ch]);
-    end
-  end
 
   // ---------------------------------------------------------------------
   // DEFAULT LOAD
