@@ -48,8 +48,6 @@ module mrw_seq_osc_fix
     logic [SPLIT_CNT_W-1:0] bit_index;
     logic [7:0]             move_ui;
     logic                   done;
-    logic [OSC_EST_W-1:0]   gap;        // quotient difference of the last cycle
-    logic [OSC_EST_W-1:0]   gap_less;   // the same, less one
   } fix_ctrl_t;
 
   fix_ctrl_t ctrl_q;
@@ -65,8 +63,6 @@ module mrw_seq_osc_fix
 
   logic [OSC_COUNT_W:0] count_gap;
   logic reject_now;
-  logic [OSC_EST_W-1:0] est_gap;
-  logic [OSC_EST_W-1:0] est_gap_less;
   logic signed [OSC_EST_W:0] est_diff;
   logic signed [OSC_EST_W:0] est_round;
   logic signed [DESIRED_W-1:0] desired;
@@ -110,25 +106,9 @@ module mrw_seq_osc_fix
       .div_drift_signature(div_base_signature)
   );
 
-  // ESTIMATE DIFFERENCE
-  // The difference of the work registers is registered in every cycle of the
-  // division, so the done cycle only appends the last quotient bits and no
-  // carry chain runs from the dividers into the rounding. Both dividers step
-  // together on the same dividend, so one cycle before done their top bits
-  // are equal and the difference fits in OSC_EST_W bits.
-  assign est_gap = est_now - est_base;
-  assign est_gap_less = est_now + ~est_base;
-
-  always_comb begin
-    if (est_base[0] && !est_now[0]) begin
-      est_diff = $signed({ctrl_q.gap_less, 1'b1});
-    end else begin
-      est_diff = $signed({ctrl_q.gap, est_now[0] ^ est_base[0]});
-    end
-  end
-
   // DESIRED OFFSET, halves rounded up
   always_comb begin
+    est_diff = $signed({1'b0, est_now}) - $signed({1'b0, est_base});
     est_round = est_diff + (OSC_EST_W + 1)'(128);
     desired = DESIRED_W'(est_round >>> OSC_FRAC_W);
     desired_mag = desired[DESIRED_W-1] ? DESIRED_W'(-desired) : DESIRED_W'(desired);
@@ -151,8 +131,6 @@ module mrw_seq_osc_fix
       end
 
       FIX_DIV: begin
-        ctrl_d.gap = est_gap;
-        ctrl_d.gap_less = est_gap_less;
         if (div_now_done && div_base_done) begin
           ctrl_d.negative = desired[DESIRED_W-1];
           ctrl_d.zero = (desired == '0);
