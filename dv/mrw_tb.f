@@ -7,6 +7,7 @@ dv/checkers/mrw_dfi_chk.sv
 dv/checkers/mrw_lockstep_chk.sv
 dv/checkers/mrw_cmd_chk.sv
 dv/checkers/mrw_train_seq_chk.sv
+dv/checkers/mrw_osc_fix_chk.sv
 dv/checkers/mrw_eye_search_chk.sv
 dv/checkers/mrw_vref_search_chk.sv
 dv/checkers/mrw_formal_props_chk.sv

@@ -50,21 +50,36 @@ module mrw_seq_osc_fix
     logic                   done;
   } fix_ctrl_t;
 
+  // Quotient difference of the dividers without their newest bits, and the
+  // desired offsets it rounds to.
+  typedef struct packed {
+    logic                        restart;     // the dividers capture a start
+    logic signed [OSC_EST_W-1:0] gap;
+    logic signed [OSC_EST_W-1:0] gap_less;    // gap - 1
+    logic signed [DESIRED_W-1:0] round;
+    logic signed [DESIRED_W-1:0] round_less;
+  } fix_gap_t;
+
   fix_ctrl_t ctrl_q;
   fix_ctrl_t ctrl_d;
+  fix_gap_t gap_q;
+  fix_gap_t gap_d;
+  logic gap_enable;
 
   logic div_clear;
   logic div_now_done;
   logic div_base_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the correction takes the newest quotient bits, the checker the whole quotients
   logic [OSC_EST_W-1:0] est_now;
   logic [OSC_EST_W-1:0] est_base;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [15:0] div_now_signature;
   logic [15:0] div_base_signature;
 
   logic [OSC_COUNT_W:0] count_gap;
   logic reject_now;
-  logic signed [OSC_EST_W:0] est_diff;
-  logic signed [OSC_EST_W:0] est_round;
+  logic est_less;
   logic signed [DESIRED_W-1:0] desired;
   logic [DESIRED_W-1:0] desired_mag;
   logic [LIN_W-1:0] trial_step;
@@ -106,11 +121,55 @@ module mrw_seq_osc_fix
       .div_drift_signature(div_base_signature)
   );
 
-  // DESIRED OFFSET, halves rounded up
+  // QUOTIENT DIFFERENCE
+  // Each cycle the difference of the quotients takes the newest bits as
+  // 2 * gap + (qa - qb). It is kept together with its decrement, so both follow
+  // by shifts and selection and no carry chain runs from the dividers into the
+  // rounding.
+  assign est_less = est_base[0] && !est_now[0];
+
   always_comb begin
-    est_diff = $signed({1'b0, est_now}) - $signed({1'b0, est_base});
-    est_round = est_diff + (OSC_EST_W + 1)'(128);
-    desired = DESIRED_W'(est_round >>> OSC_FRAC_W);
+    gap_d = gap_q;
+    gap_d.restart = seq_fix_start && !div_clear;
+
+    if (gap_q.restart) begin
+      gap_d.gap      = '0;
+      gap_d.gap_less = '1;
+    end else if (est_less) begin
+      gap_d.gap      = {gap_q.gap_less[OSC_EST_W-2:0], 1'b1};
+      gap_d.gap_less = {gap_q.gap_less[OSC_EST_W-2:0], 1'b0};
+    end else if (est_now[0] && !est_base[0]) begin
+      gap_d.gap      = {gap_q.gap[OSC_EST_W-2:0], 1'b1};
+      gap_d.gap_less = {gap_q.gap[OSC_EST_W-2:0], 1'b0};
+    end else begin
+      gap_d.gap      = {gap_q.gap[OSC_EST_W-2:0], 1'b0};
+      gap_d.gap_less = {gap_q.gap_less[OSC_EST_W-2:0], 1'b1};
+    end
+
+    // rounding of the next cycle, halves up
+    gap_d.round = $signed(gap_d.gap[OSC_EST_W-1:OSC_FRAC_W-1]) +
+        $signed(DESIRED_W'(gap_d.gap[OSC_FRAC_W-2]));
+    gap_d.round_less = $signed(gap_d.gap_less[OSC_EST_W-1:OSC_FRAC_W-1]) +
+        $signed(DESIRED_W'(gap_d.gap_less[OSC_FRAC_W-2]));
+  end
+
+  assign gap_enable = gap_q.restart || gap_d.restart || (ctrl_q.state == FIX_DIV);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else if (div_clear) begin
+      gap_q <= '0;
+    end else if (gap_enable) begin
+      gap_q <= gap_d;
+    end
+  end
+
+  // DESIRED OFFSET
+  // The last quotient bits only choose between the two prepared roundings,
+  // because 2 * gap and 2 * gap + 1 round alike.
+  always_comb begin
+    desired = est_less ? gap_q.round_less : gap_q.round;
     desired_mag = desired[DESIRED_W-1] ? DESIRED_W'(-desired) : DESIRED_W'(desired);
   end
 
@@ -219,13 +278,13 @@ module mrw_seq_osc_fix
 
   // STATE SIGNATURE
   localparam int unsigned SIG_W = 16;
-  localparam int unsigned STATE_W = $bits(fix_ctrl_t);
+  localparam int unsigned STATE_W = $bits(fix_gap_t) + $bits(fix_ctrl_t);
   localparam int unsigned SIG_CHUNKS = (STATE_W + SIG_W - 1) / SIG_W;
 
   logic [SIG_CHUNKS*SIG_W-1:0] state_bits;
   logic [SIG_W-1:0] ctrl_signature;
 
-  assign state_bits = (SIG_CHUNKS * SIG_W)'(ctrl_q);
+  assign state_bits = (SIG_CHUNKS * SIG_W)'({gap_q, ctrl_q});
 
   always_comb begin
     ctrl_signature = '0;
