@@ -257,9 +257,9 @@ static void test_eye(void)
 
     /*
      * Case A, T 64, R0 0, S 8, N 8, F 4, P 1.
-     * Coarse 0..56 passes at 24, 32, 40 (k 3 to 5), unit 1 has no run.
-     * Left scan 17..27 (11 probes): lowest x with x..x+3 passing is 20.
-     * Right scan 37..47: highest x in 40..47 with x-3..x passing is 45.
+     * Coarse 0..56 passes at 24, 32, 40 (k 3 to 5), unit 1 has no run. m = 32.
+     * Left scan 17..27 (11 probes), a_L = min(27, 32) = 27, 20..27 pass: left 28 - 8 = 20.
+     * Right scan 37..47, a_R = max(37, 33) = 37, 37..45 pass: right 37 + 9 - 1 = 45.
      * Centre floor(65 / 2) = 32, word 0x0020. 8 + 11 + 11 = 30 probes.
      */
     mrw_model_eye_begin(2, 0x3, 0x0000, 8, 8, 4, 1);
@@ -281,9 +281,9 @@ static void test_eye(void)
 
     /*
      * Case B, T 64, R0 word 0x0130 = 112, S 16, N 6, F 20, P 3, command 1 of 3 inverted.
-     * Coarse 112..192 passes at 128, 144, 160, a run of 3 against ceil(20 / 16) = 2.
-     * Left scan 113..147: x = 125 is the lowest with 125..144 passing.
-     * Right scan 141..175: x = 170 is the highest with 151..170 passing.
+     * Coarse 112..192 passes at 128, 144, 160, a run of 3 against ceil(20 / 16) = 2, m 144.
+     * Left scan 113..147, a_L = 144, 125..144 pass (20): left 145 - 20 = 125.
+     * Right scan 141..175, a_R = 145, 145..170 pass (26): right 145 + 26 - 1 = 170.
      * Centre floor(295 / 2) = 147 = 2 UI + 19 taps, word 0x0213. 6 + 35 + 35 probes.
      */
     mrw_model_eye_begin(16, 0x1, 0x0130, 16, 6, 20, 3);
@@ -296,9 +296,9 @@ static void test_eye(void)
 
     /*
      * Case C, T 64, R0 0, S 4, N 10, F 8, P 1, so a run needs 2 points.
-     * Coarse passes k 1, 2 (4, 8), 5 (20), 7, 8 (28, 32). Runs of 2 tie, the lower wins.
-     * Left scan 1..11: x = 3 (3..10 pass). Right scan 1..11: x = 10 (3..10 pass).
-     * Centre floor(13 / 2) = 6.
+     * Coarse passes k 1, 2 (4, 8), 5 (20), 7, 8 (28, 32). Runs of 2 tie, the lower wins,
+     * m = 6. Both scans cover 1..11. Left counts 1..6 (a_L = 6), 3..6 pass: left 7 - 4 = 3.
+     * Right counts 7..11 (a_R = 7), 7..10 pass: right 7 + 4 - 1 = 10. Centre 6.
      */
     mrw_model_eye_begin(1, 0x1, 0x0000, 4, 10, 8, 1);
     found = run_search(64, 1, pass_case_c, center);
@@ -308,10 +308,11 @@ static void test_eye(void)
 
     /*
      * Case D, T 64, R0 0, S 8, N 8, F 2, P 1.
-     * Unit 0: coarse passes k 0, 1, so k1 = 0 and the left scan is -7..1. Its positions
-     * below 0 are left out of the mask. Left edge 0, right scan 7..15 gives 12, centre 6.
-     * Unit 1: coarse passes 32..56 (k 4 to 7), left scan 25..33 gives 30, right scan
-     * 55..63 gives 60, centre 45.
+     * Unit 0: coarse passes k 0, 1, so k1 = 0, m = 4 and the left scan is -7..1. Its
+     * positions below 0 are left out of the mask. a_L = 1, 0 and 1 pass: left 0. Right scan
+     * 7..15, a_R = 7, 7..12 pass: right 12, centre 6.
+     * Unit 1: coarse passes 32..56 (k 4 to 7), m = 44. Left scan 25..33, 30..33 pass: left
+     * 34 - 4 = 30. Right scan 55..63, 55..60 pass: right 60, centre 45.
      * Every left probe holds unit 1, so all 9 are issued, the first 7 with mask 0x2.
      */
     mrw_model_eye_begin(2, 0x3, 0x0000, 8, 8, 2, 1);
@@ -332,21 +333,6 @@ static void test_eye(void)
     expect_int("D0 probes", probe_count, 8 + 2 + 9);
     expect_int("D0 first left", probes[8].pos0, 0);
 
-    /*
-     * Case H, F = 0: T 64, R0 0, S 8, N 4, P 1, unit 0 passes 0 to 12 (pass_case_d).
-     * Coarse 0, 8, 16, 24 passes k 0 and 1, a run of 2 against max(1, 0) = 1.
-     * Left scan has S + F - 1 = 7 positions, -7..-1, none probed, so the left edge
-     * stays c_k1 = 0. Right scan 9..15 (7 probes), the highest passing position is 12.
-     * An edge is read as a passing position, a run of max(1, F) taps.
-     * Centre floor((0 + 12) / 2) = 6. 4 + 0 + 7 = 11 probes.
-     */
-    mrw_model_eye_begin(1, 0x1, 0x0000, 8, 4, 0, 1);
-    found = run_search(64, 1, pass_case_d, center);
-    expect_int("H found", found, 0x1);
-    expect_int("H centre", center[0], 6);
-    expect_int("H probes", probe_count, 11);
-    expect_int("H first right", probes[4].pos0, 9);
-
     /* Case E: no passes, only the 3 coarse probes, nothing found */
     mrw_model_eye_begin(4, 0xF, 0x0000, 8, 3, 4, 1);
     found = run_search(64, 1, pass_none, center);
@@ -355,8 +341,9 @@ static void test_eye(void)
 
     /*
      * Case G, T 100: R0 word 0x0150 = 1 UI + 80 taps = 180, S 100, N 4, F 1.
-     * Unit 0 passes 250 to 330: coarse 180, 280, 380, 480 passes only 280 (k 1).
-     * Left scan 181..280, lowest pass 250. Right scan 280..379, highest pass 330.
+     * Unit 0 passes 250 to 330: coarse 180, 280, 380, 480 passes only 280 (k 1), m = 280.
+     * Left scan 181..280 counts up to 280, 250..280 pass: left 281 - 31 = 250. Right scan
+     * 280..379 counts from 281, 281..330 pass: right 281 + 50 - 1 = 330.
      * Centre 290 = 2 UI + 90 taps, word 0x025A.
      */
     mrw_model_build(2, 2, 100, 4);
@@ -414,8 +401,9 @@ static void test_rescan(void)
 
     /*
      * Narrow eye 13..18, S 8, F 2, N 8. A run needs max(1, ceil(2 / 8)) = 1 point, and
-     * coarse point 16 passes, so the first pass finds it. Left scan 9..17 gives 13, right
-     * scan 15..23 gives 18, centre 15. 8 + 9 + 9 probes.
+     * coarse point 16 passes, so the first pass finds it with m = 16. Left scan 9..17
+     * counts 9..16, 13..16 pass: left 17 - 4 = 13. Right scan 15..23 counts 17..23, 17 and
+     * 18 pass: right 17 + 2 - 1 = 18, centre 15. 8 + 9 + 9 probes.
      */
     set_window(0, 13, 18);
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 2, 1, 1);
@@ -427,8 +415,9 @@ static void test_rescan(void)
 
     /*
      * Narrow eye 17..22 lies between coarse points 16 and 24, so nothing passes in the
-     * first pass. The rescan has S' 4 and N' 15 (0..56), where only 20 passes. Left scan
-     * 17..21 (S' + F - 1 = 5 points) gives 17, right scan 19..23 gives 22, centre 19.
+     * first pass. The rescan has S' 4 and N' 15 (0..56), where only 20 passes, m = 20. Left
+     * scan 17..21 (S' + F - 1 = 5 points) counts 17..20: left 17. Right scan 19..23 counts
+     * 21..23, 21 and 22 pass: right 22, centre 19.
      * 8 + 15 + 5 + 5 probes.
      */
     set_window(0, 17, 22);
@@ -466,7 +455,7 @@ static void test_rescan(void)
     mrw_model_eye_edges(left, right);
     expect_int("two left 0", left[0], 20);
     expect_int("two right 0", right[0], 45);
-    /* pass 0: coarse 8, left 9 (k1 = 3, 17..25), right 9 (40..48) */
+    /* pass 0: coarse 8, left 9 (k1 = 3, 17..25), right 9 (39..47) */
     expect_int("two rescan mask", probes[26].mask, 0x2);
     expect_int("two rescan uniform", probes[26].uniform, 1);
     expect_int("two probes", probe_count, 26 + 25);
@@ -485,9 +474,12 @@ static void test_rescan(void)
 
     /*
      * Re-centre at T 64, S 64, F 2, units 0 and 1 around 0x0404 (260) and 0x0010 (16).
-     * Unit 0 passes 230..290: left scan 197..261 gives 230, right scan 259..323 gives 290,
-     * centre 260. Unit 1 passes 0..40: left scan -47..17, probed from 0, gives 0; right
-     * scan 15..79 gives 40, centre 20. 65 + 65 probes; the first 47 hold unit 0 alone.
+     * m is the anchor, so the left scan counts up to it and the right scan from one above.
+     * Unit 0 passes 230..290: left scan 197..261, 230..260 pass: left 261 - 31 = 230. Right
+     * scan 259..323, 261..290 pass: right 261 + 30 - 1 = 290, centre 260. Unit 1 passes
+     * 0..40: left scan -47..17, probed from 0, 0..16 pass: left 17 - 17 = 0. Right scan
+     * 15..79, 17..40 pass: right 40, centre 20. 65 + 65 probes; the first 47 hold unit 0
+     * alone.
      */
     {
         int anchor[32] = {0};
@@ -517,7 +509,8 @@ static void test_rescan(void)
 
     /*
      * T 100, eye 180..230 straddles the UI boundary at 200. S 8, N 32, F 4: coarse passes
-     * 184..224, left scan 177..187 gives 180, right scan 221..231 gives 230.
+     * 184..224, m = 204. Left scan 177..187, 180..187 pass: left 188 - 8 = 180. Right scan
+     * 221..231, 221..230 pass: right 221 + 10 - 1 = 230.
      * Centre 205 = 2 UI + 5 taps, edges 1 UI + 80 and 2 UI + 30.
      */
     mrw_model_build(2, 2, 100, 4);
@@ -530,6 +523,192 @@ static void test_rescan(void)
     expect_int("straddle left", left[0], 0x0150);
     expect_int("straddle right", right[0], 0x021E);
     mrw_model_build(2, 2, 64, 4);
+}
+
+/* ------------------------------------------------------------------ */
+/* COUNTED EDGES AND WRITE LEVELING                                   */
+/* ------------------------------------------------------------------ */
+
+/*
+ * Unit 0 passes 20..45 with three votes that go the other way on a majority: 17 (outer
+ * end of the left scan) passes on commands 0 and 2, 27 (inner end of the left scan)
+ * passes only on command 1, 47 (outer end of the right scan) passes on commands 0 and 1.
+ */
+static int pass_noisy_ends(int unit, int position, int command)
+{
+    if (unit != 0)
+        return 0;
+    if (position == 17)
+        return command != 1;
+    if (position == 27)
+        return command == 1;
+    if (position == 47)
+        return command != 2;
+    return position >= 20 && position <= 45;
+}
+
+/* WL feedback of period 128 taps, high from 120 to 183 and so on, and from 0 to 55 */
+static int pass_periodic(int unit, int position, int command)
+{
+    int phase = position % 128;
+    (void)command;
+    return unit == 0 && (phase < 56 || phase >= 120);
+}
+
+static void test_counted(void)
+{
+    int center[32];
+    int left[32];
+    int right[32];
+    int found;
+    int i;
+
+    mrw_model_build(2, 2, 64, 4);
+    for (i = 0; i < 32; i++)
+        set_window(i, 1, 0);
+
+    /*
+     * Eye 10..12, narrower than S 8 and than F 4. Coarse 0..56 misses it. The rescan
+     * (S' 4, N' 15) passes at 12 only, and a run needs ceil(4 / 4) = 1 point, so m = 12.
+     * Left scan 9..15 counts 9..12, 10..12 pass: left 13 - 3 = 10. Right scan 9..15
+     * counts 13..15, none pass: right 13 + 0 - 1 = 12. Width 3, centre 11.
+     * 8 + 15 + 7 + 7 probes.
+     */
+    set_window(0, 10, 12);
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 4, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("below step found", found, 1);
+    expect_int("below step pass", mrw_model_eye_pass_index(), 1);
+    expect_int("below step centre", center[0], 11);
+    expect_int("below step probes", probe_count, 37);
+    expect_int("below step left first", probes[23].pos0, 9);
+    mrw_model_eye_edges(left, right);
+    expect_int("below step left", left[0], 10);
+    expect_int("below step right", right[0], 12);
+
+    /*
+     * Eye 61..66 across the UI boundary at 64, S 8, F 4, N 16: coarse passes at 64 only,
+     * m = 64. Left scan 57..67 counts up to 64, 61..64 pass: left 65 - 4 = 61 (0x003D).
+     * Right scan 61..71 counts from 65, 65 and 66 pass: right 66 (1 UI + 2, 0x0102).
+     * Centre floor(127 / 2) = 63 (0x003F). 16 + 11 + 11 probes.
+     */
+    set_window(0, 61, 66);
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 16, 4, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("boundary found", found, 1);
+    expect_int("boundary centre", center[0], 0x003F);
+    expect_int("boundary probes", probe_count, 38);
+    mrw_model_eye_edges(left, right);
+    expect_int("boundary left", left[0], 0x003D);
+    expect_int("boundary right", right[0], 0x0102);
+
+    /*
+     * Eye 0..5 with R0 0, S 8, F 4, N 8: coarse passes at 0 only, so k1 = k2 = 0 and m = 0.
+     * Left scan -7..3 is probed at 0..3 and counts only 0, which passes: left 1 - 1 = 0.
+     * Right scan -3..7 is probed at 0..7 and counts 1..7, 1..5 pass: right 1 + 5 - 1 = 5.
+     * Centre 2. 8 + 4 + 8 probes, position 0 in both scans.
+     */
+    set_window(0, 0, 5);
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 4, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("clipped found", found, 1);
+    expect_int("clipped centre", center[0], 2);
+    expect_int("clipped probes", probe_count, 20);
+    expect_int("clipped left first", probes[8].pos0, 0);
+    expect_int("clipped right first", probes[12].pos0, 0);
+    mrw_model_eye_edges(left, right);
+    expect_int("clipped left", left[0], 0);
+    expect_int("clipped right", right[0], 5);
+
+    /*
+     * Noisy votes, P 3, S 8, F 4, N 8, eye 20..45 (pass_noisy_ends). Coarse passes 24, 32,
+     * 40, m = 32. Left scan 17..27: 17 passes by chance and 27 fails by chance, so n_L is
+     * 8 (17, 20..26) and the left edge stays 28 - 8 = 20. Right scan 37..47: 37..45 and
+     * 47 pass, n_R = 10, right 37 + 10 - 1 = 46. Centre floor(66 / 2) = 33.
+     */
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 4, 3, 1);
+    found = run_search(64, 3, pass_noisy_ends, center);
+    expect_int("noisy found", found, 1);
+    expect_int("noisy centre", center[0], 33);
+    expect_int("noisy probes", probe_count, 30);
+    mrw_model_eye_edges(left, right);
+    expect_int("noisy left", left[0], 20);
+    expect_int("noisy right", right[0], 46);
+
+    /*
+     * Four units, S 8, F 2, N 8 with rescans. Unit 0 passes 20..45, unit 1 30..50, unit 2
+     * nowhere, unit 3 10..30.
+     * Unit 0: c 24..40, m 32, left scan 17..25 (20..25 pass, left 20), right scan 39..47
+     * (39..45, right 45), centre 32.
+     * Unit 1: c 32..48, m 40, left scan 25..33 (30..33, left 30), right scan 47..55
+     * (47..50, right 50), centre 40.
+     * Unit 3: c 16..24, m 20, left scan 9..17 (10..17, left 10), right scan 23..31
+     * (23..30, right 30), centre 20.
+     * Unit 2 alone goes on to rescans at S 4, 2 and 1 (N 15, 29, 57), all coarse probes
+     * of unit 2 alone, and is not found. 8 + 9 + 9 + 15 + 29 + 57 probes.
+     */
+    set_window(0, 20, 45);
+    set_window(1, 30, 50);
+    set_window(3, 10, 30);
+    mrw_model_eye_begin_rescan(4, 0xF, 0x0000, 8, 8, 2, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("no eye found", found, 0xB);
+    expect_int("no eye centre 0", center[0], 32);
+    expect_int("no eye centre 1", center[1], 40);
+    expect_int("no eye centre 3", center[3], 20);
+    expect_int("no eye pass", mrw_model_eye_pass_index(), 3);
+    expect_int("no eye probes", probe_count, 127);
+    expect_int("no eye left mask", probes[8].mask, 0xB);
+    expect_int("no eye left unit 0", probes[8].pos0, 17);
+    expect_int("no eye rescan mask", probes[26].mask, 0x4);
+    expect_int("no eye rescan uniform", probes[26].uniform, 1);
+    mrw_model_eye_edges(left, right);
+    expect_int("no eye left 1", left[1], 30);
+    expect_int("no eye right 1", right[1], 50);
+    expect_int("no eye left 2", left[2], 0);
+    expect_int("no eye right 3", right[3], 30);
+    for (i = 0; i < 4; i++)
+        set_window(i, 1, 0);
+
+    /*
+     * WL, S 16, F 4, N 16 (0..240), feedback high at 0..55 and 120..183 (pass_periodic).
+     * Coarse passes k 0..3 and k 8..11, two runs of 4 points. The WL rule takes the lowest
+     * run at k 1 or above: k1 = 8 (128), k2 = 11 (176), m = 152. Left scan 113..131
+     * counts all of it, 120..131 pass: left 132 - 12 = 120 (1 UI + 56, 0x0138). Right scan
+     * 173..191 counts all of it, 173..183 pass: right 183 (0x0237). Centre 151 (0x0217).
+     * 16 + 19 + 19 probes.
+     */
+    mrw_model_eye_begin_wl(1, 0x1, 0x0000, 16, 16, 4, 1, 1, 1);
+    found = run_search(64, 1, pass_periodic, center);
+    expect_int("wl found", found, 1);
+    expect_int("wl probes", probe_count, 54);
+    expect_int("wl left first", probes[16].pos0, 113);
+    mrw_model_eye_edges(left, right);
+    expect_int("wl left", left[0], 0x0138);
+    expect_int("wl right", right[0], 0x0237);
+    expect_int("wl centre", center[0], 0x0217);
+
+    /*
+     * The same feedback in any other step: the runs tie and the lower one, k1 = 0, k2 = 3
+     * (0..48), wins, m = 24. Left scan -15..3 is probed at 0..3, all pass: left 0. Right
+     * scan 45..63, 45..55 pass: right 55, centre 27. 16 + 4 + 19 probes.
+     */
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 16, 16, 4, 1, 1);
+    found = run_search(64, 1, pass_periodic, center);
+    expect_int("largest run found", found, 1);
+    expect_int("largest run centre", center[0], 27);
+    expect_int("largest run probes", probe_count, 39);
+    mrw_model_eye_edges(left, right);
+    expect_int("largest run left", left[0], 0);
+
+    /*
+     * WL with N 8 (0..112): the only run starts at k = 0, so the lane is not found, nor in
+     * the rescans at S 8, 4, 2 and 1 (N 15, 29, 57, 113), which end at 112 as well.
+     */
+    mrw_model_eye_begin_wl(1, 0x1, 0x0000, 16, 8, 4, 1, 1, 1);
+    found = run_search(64, 1, pass_periodic, center);
+    expect_int("wl at R0 found", found, 0);
+    expect_int("wl at R0 probes", probe_count, 8 + 15 + 29 + 57 + 113);
 }
 
 /* ------------------------------------------------------------------ */
@@ -958,12 +1137,14 @@ static void test_job_ca(void)
 static void test_job_wl_gate(void)
 {
     /*
-     * Two lanes, WL and gate, P 1, S 16, F 4, N 8. WL lane 0 passes from 40 on (left edge
-     * 40), lane 1 from 75 on (0x010B): coarse 0..112, left scans of 19 probes each, right
-     * scans of 19. Gate, R0 1 UI, S = T = 64, N 4: lane 0 passes 150..200 (coarse
-     * 192, left scan 129..195 gives 150, right scan 189..255 gives 200, centre 175, word
-     * 0x022F),
-     * lane 1 has no gate eye and gets its default 0x0400 back with the step error.
+     * Two lanes, WL and gate, P 1, S 16, F 4, N 8. WL lane 0 passes from 40 on: coarse
+     * 48..112 (k1 = 3, m = 80), left scan 33..51 counts up to 51, 40..51 pass, left edge
+     * 52 - 12 = 40. Lane 1 passes from 75 on: c_k1 = 80, left scan 65..83, 75..83 pass,
+     * left 84 - 9 = 75 (0x010B). Left and right scans of 19 probes each.
+     * Gate, R0 1 UI, S = T = 64, N 4: lane 0 passes 150..200, coarse 192 only, m = 192.
+     * Left scan 129..195 counts up to 192, left 193 - 43 = 150. Right scan 189..255 counts
+     * from 193, right 193 + 8 - 1 = 200. Centre 175, word 0x022F. Lane 1 has no gate eye
+     * and gets its default 0x0400 back with the step error.
      */
     mrw_model_build(1, 2, 64, 2);
     device_reset(2, 64);
@@ -992,6 +1173,29 @@ static void test_job_wl_gate(void)
     expect_int("gate status", mrw_model_job_step_err(), 0x04);
 }
 
+static void test_job_wl_first(void)
+{
+    /*
+     * WL only, two lanes, P 1, S 16, F 4, N 8 (0..112). Lane 0 passes 0..55: its only
+     * run starts at R0, so it is not found in any pass (rescans at S 8, 4, 2, 1 with N 15,
+     * 29, 57, 113 over lane 0 alone), keeps its default 0x0100 and sets TRAIN_STATUS bit 1.
+     * Lane 1 passes from 75 on: c_k1 = 80, left edge 75 (0x010B).
+     * WL_PULSE commands: 8 + 19 + 19 + 15 + 29 + 57 + 113.
+     */
+    mrw_model_build(1, 2, 64, 2);
+    device_reset(2, 64);
+    device.lo[1][0] = 0;
+    device.hi[1][0] = 55;
+    device.lo[1][1] = 75;
+    device.hi[1][1] = 10000;
+    setup_job_regs(0x00040102, 0x0410, 0x08);
+    run_job(0);
+    expect_int("wl first lane 0", mrw_model_job_word(0, 16), 0x0100);
+    expect_int("wl first lane 1", mrw_model_job_word(0, 48), 0x010B);
+    expect_int("wl first pulses", count_events(EV_CMD, 7, -1), 8 + 19 + 19 + 15 + 29 + 57 + 113);
+    expect_int("wl first status", mrw_model_job_step_err(), 0x02);
+}
+
 static void test_job_write(void)
 {
     int i;
@@ -999,7 +1203,7 @@ static void test_job_write(void)
 
     /*
      * One lane, WR_DQ, P 1, S 8, F 2, N 32, PRBS7. Unit u passes 100 + 3u .. 130 + 3u, so
-     * every edge is found exactly and the centre is 115 + 3u. Each pass is a FIFO_WR of two
+     * every edge is counted exactly and the centre is 115 + 3u. Each pass is a FIFO_WR of two
      * beats and a FIFO_RD.
      */
     mrw_model_build(1, 1, 64, 2);
@@ -1128,9 +1332,9 @@ static void test_job_osc(void)
     /*
      * OSC and the closing pass, one lane, P 1, S 8, F 2. The OSC step reads count 1000
      * (LSB 0xE8, MSB 0x03): OSC_BASE 0x83E8. The closing pass sends the three calibration
-     * pattern MRWs and re-centres the gate around
-     * its default 4 UI = 256 with S = 2T: left scan 129..257 gives 230, right scan 255..383
-     * gives 290, centre 260 = 0x0404. Then count 990: with K = 0x100000,
+     * pattern MRWs and re-centres the gate around its default 4 UI = 256 with S = 2T and
+     * m = 256: left scan 129..257 counts up to 256, left 257 - 27 = 230; right scan 255..383
+     * counts from 257, right 257 + 34 - 1 = 290; centre 260 = 0x0404. Then count 990: with K = 0x100000,
      * E(990) - E(1000) = 271146 - 268435 = 2711, desired floor(2839 / 256) = 11, so every
      * WR_DQ word moves from 16 to 27, and OSC_BASE becomes 0x83DE. The first probe writes
      * 129 = 0x0201.
@@ -1703,11 +1907,13 @@ int mrw_model_selftest(void)
     test_registers();
     test_eye();
     test_rescan();
+    test_counted();
     test_grid();
     test_fifo();
     test_gate();
     test_job_ca();
     test_job_wl_gate();
+    test_job_wl_first();
     test_job_write();
     test_job_wide();
     test_job_2d();

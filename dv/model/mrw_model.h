@@ -37,6 +37,8 @@ void mrw_model_eye_begin(int units, int unit_en, int range_start_word, int coars
                          int points, int min_run, int passes);
 void mrw_model_eye_begin_rescan(int units, int unit_en, int range_start_word, int coarse_step,
                                 int points, int min_run, int passes, int rescan);
+void mrw_model_eye_begin_wl(int units, int unit_en, int range_start_word, int coarse_step,
+                            int points, int min_run, int passes, int rescan, int first_run);
 void mrw_model_eye_begin_recentre(int units, int unit_en, const int *center, int coarse_step,
                                   int min_run, int passes);
 int mrw_model_eye_next(int *pos, int *mask, int *uniform);

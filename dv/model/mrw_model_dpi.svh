@@ -25,6 +25,11 @@ import "DPI-C" function void mrw_model_eye_begin_rescan(input int units, input i
                                                         input int coarse_step, input int points,
                                                         input int min_run, input int passes,
                                                         input int rescan);
+import "DPI-C" function void mrw_model_eye_begin_wl(input int units, input int unit_en,
+                                                    input int range_start_word,
+                                                    input int coarse_step, input int points,
+                                                    input int min_run, input int passes,
+                                                    input int rescan, input int first_run);
 import "DPI-C" function void mrw_model_eye_begin_recentre(input int units, input int unit_en,
                                                           input int center[32],
                                                           input int coarse_step, input int min_run,

@@ -13,6 +13,9 @@ static int unit_mask(int units) { return units >= 32 ? -1 : (int)((1u << units) 
 
 static int coarse_position(const mrw_eye_t *eye, int k) { return eye->range_start + k * eye->step; }
 
+/* floor(x / 2) also below 0, where C division rounds towards 0 */
+static int floor_half(int x) { return x >= 0 ? x / 2 : -((1 - x) / 2); }
+
 static int phase_length(const mrw_eye_t *eye, eye_phase_t phase)
 {
     switch (phase) {
@@ -34,7 +37,8 @@ static int fine_position(const mrw_eye_t *eye, eye_phase_t phase, int u, int j)
     return eye->anchor_right[u] - eye->min_run + 1 + j;
 }
 
-/* A run qualifies with max(1, ceil(F / S)) points; the longest wins, the lowest on a tie */
+/* A run qualifies with max(1, ceil(F / S)) points. The longest wins, the lowest on a tie,
+   except in the WL step, where the lowest run starting at k = 1 or above wins. */
 static void choose_runs(mrw_eye_t *eye)
 {
     int need = (eye->min_run + eye->step - 1) / eye->step;
@@ -50,6 +54,7 @@ static void choose_runs(mrw_eye_t *eye)
             continue;
         while (k < eye->points) {
             int start;
+            int better;
             if (!eye->coarse_pass[u][k]) {
                 k++;
                 continue;
@@ -57,65 +62,63 @@ static void choose_runs(mrw_eye_t *eye)
             start = k;
             while (k < eye->points && eye->coarse_pass[u][k])
                 k++;
-            if (k - start >= need && k - start > best_len) {
+            if (eye->first_run)
+                better = start >= 1 && best_len == 0;
+            else
+                better = k - start > best_len;
+            if (k - start >= need && better) {
                 best_len = k - start;
                 eye->anchor_left[u] = coarse_position(eye, start);
                 eye->anchor_right[u] = coarse_position(eye, k - 1);
             }
         }
-        if (best_len > 0)
+        if (best_len > 0) {
             eye->pass_found |= (int)(1u << u);
+            eye->split[u] = floor_half(eye->anchor_left[u] + eye->anchor_right[u]);
+        }
     }
 }
 
-static int run_passes(const unsigned char *pass, int first, int count)
-{
-    int i;
-    for (i = first; i < first + count; i++)
-        if (!pass[i])
-            return 0;
-    return 1;
-}
-
-/* Edges need a passing run of max(1, F) taps inside the scan */
-static int edge_run(const mrw_eye_t *eye) { return eye->min_run < 1 ? 1 : eye->min_run; }
-
+/* Left edge a_L + 1 - n_L, with n_L the passes at scan positions up to a_L = min(c_k1 + F - 1, m) */
 static void find_left_edges(mrw_eye_t *eye)
 {
     int scan_len = phase_length(eye, EYE_LEFT);
-    int run = edge_run(eye);
     int u;
     for (u = 0; u < eye->units; u++) {
+        int last;
+        int count = 0;
         int i;
         if (!bit_set(eye->pass_found, u))
             continue;
-        eye->left[u] = eye->anchor_left[u];
-        for (i = 0; i + run <= scan_len; i++) {
-            if (run_passes(eye->scan_pass[u], i, run)) {
-                eye->left[u] = fine_position(eye, EYE_LEFT, u, i);
-                break;
-            }
-        }
+        last = eye->anchor_left[u] + eye->min_run - 1;
+        if (last > eye->split[u])
+            last = eye->split[u];
+        for (i = 0; i < scan_len; i++)
+            if (fine_position(eye, EYE_LEFT, u, i) <= last && eye->scan_pass[u][i])
+                count++;
+        eye->left[u] = last + 1 - count;
     }
 }
 
+/* Right edge a_R + n_R - 1, with n_R the passes at scan positions from a_R = max(c_k2 - F + 1, m + 1) */
 static void find_right_edges(mrw_eye_t *eye)
 {
     int scan_len = phase_length(eye, EYE_RIGHT);
-    int run = edge_run(eye);
     int u;
     for (u = 0; u < eye->units; u++) {
+        int first;
+        int count = 0;
         int j;
         if (!bit_set(eye->pass_found, u))
             continue;
-        eye->right[u] = eye->anchor_right[u];
-        for (j = scan_len - 1; j >= run - 1; j--) {
-            if (run_passes(eye->scan_pass[u], j - run + 1, run)) {
-                eye->right[u] = fine_position(eye, EYE_RIGHT, u, j);
-                break;
-            }
-        }
-        eye->center[u] = (eye->left[u] + eye->right[u]) / 2;
+        first = eye->anchor_right[u] - eye->min_run + 1;
+        if (first < eye->split[u] + 1)
+            first = eye->split[u] + 1;
+        for (j = 0; j < scan_len; j++)
+            if (fine_position(eye, EYE_RIGHT, u, j) >= first && eye->scan_pass[u][j])
+                count++;
+        eye->right[u] = first + count - 1;
+        eye->center[u] = floor_half(eye->left[u] + eye->right[u]);
     }
 }
 
@@ -215,10 +218,11 @@ static void eye_setup(mrw_eye_t *eye, int units, int unit_en, int min_run, int p
 }
 
 void mrw_eye_start(mrw_eye_t *eye, int units, int unit_en, int range_start, int step, int points,
-                   int min_run, int passes, int rescan)
+                   int min_run, int passes, int rescan, int first_run)
 {
     eye_setup(eye, units, unit_en, min_run, passes);
     eye->rescan = rescan != 0;
+    eye->first_run = first_run != 0;
     eye->range_start = range_start;
     eye->step = step < 1 ? 1 : step;
     eye->points = points < 0 ? 0 : (points > MAX_POINTS - 1 ? MAX_POINTS - 1 : points);
@@ -239,6 +243,7 @@ void mrw_eye_start_fine(mrw_eye_t *eye, int units, int unit_en, const int *ancho
     for (u = 0; u < eye->units; u++) {
         eye->anchor_left[u] = anchor[u];
         eye->anchor_right[u] = anchor[u];
+        eye->split[u] = anchor[u];
     }
     eye->phase = eye->unit_en ? EYE_LEFT : EYE_DONE;
     prepare_probe(eye);
@@ -284,8 +289,16 @@ void mrw_model_eye_begin(int units, int unit_en, int range_start_word, int coars
 void mrw_model_eye_begin_rescan(int units, int unit_en, int range_start_word, int coarse_step,
                                 int points, int min_run, int passes, int rescan)
 {
+    mrw_model_eye_begin_wl(units, unit_en, range_start_word, coarse_step, points, min_run, passes,
+                           rescan, 0);
+}
+
+/* first_run: the WL step's choice of the first qualifying run at k = 1 or above */
+void mrw_model_eye_begin_wl(int units, int unit_en, int range_start_word, int coarse_step,
+                            int points, int min_run, int passes, int rescan, int first_run)
+{
     mrw_eye_start(&dpi_eye, units, unit_en, mrw_linear(range_start_word), coarse_step, points,
-                  min_run, passes, rescan);
+                  min_run, passes, rescan, first_run);
 }
 
 /* Fine scans only, c_k1 = c_k2 = each unit's centre word */

@@ -96,6 +96,7 @@ typedef struct {
     int units;
     int unit_en;
     int rescan;
+    int first_run; /* WL: the lowest qualifying run at k = 1 or above */
     int range_start; /* linear */
     int min_run;
     int passes;
@@ -120,6 +121,7 @@ typedef struct {
     unsigned char scan_pass[MAX_UNITS][MAX_SCAN];
     int anchor_left[MAX_UNITS];  /* c_k1, linear */
     int anchor_right[MAX_UNITS]; /* c_k2, linear */
+    int split[MAX_UNITS];        /* m, linear */
 
     int found;
     int left[MAX_UNITS];
@@ -128,7 +130,7 @@ typedef struct {
 } mrw_eye_t;
 
 void mrw_eye_start(mrw_eye_t *eye, int units, int unit_en, int range_start, int step, int points,
-                   int min_run, int passes, int rescan);
+                   int min_run, int passes, int rescan, int first_run);
 void mrw_eye_start_fine(mrw_eye_t *eye, int units, int unit_en, const int *anchor, int step,
                         int min_run, int passes);
 void mrw_eye_pass_result(mrw_eye_t *eye, int pass_mask);

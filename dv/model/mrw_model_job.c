@@ -215,7 +215,7 @@ static void run_search(int ch, int step, const search_kind_t *kind, int units, i
                        int range_start, int coarse_step, int points, int rescan)
 {
     mrw_eye_start(&job.eye, units, unit_en, range_start, coarse_step, points, job.min_run,
-                  job.passes, rescan);
+                  job.passes, rescan, kind == &search_wl);
     while (job.eye.probe_ready)
         run_probe(ch, step, kind);
 }
