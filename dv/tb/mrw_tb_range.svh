@@ -298,7 +298,7 @@
     coarse        = dram.at_rate((T / 8 > 0) ? T / 8 : 1);
     dram.rate_mts = saved;
     if (coarse < 1) coarse = 1;
-    min_run           = $urandom_range((coarse < 8) ? coarse : 8, 1);
+    min_run           = pick_min_run(coarse);
     tr_coarse_step[f] = coarse;
     cfg_min_run[f]    = min_run;
     k                 = (longint'(32'h10_0000) * range_rate[f] + 2133) / 4266;

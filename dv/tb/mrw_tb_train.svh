@@ -276,6 +276,17 @@
     return $urandom_range(2);
   endfunction
 
+  // MIN_RUN at TAPS_PER_UI 256 is half the coarse step, as in the scan settings of the
+  // specification (16 at S 32), which keeps it at twice the device's jitter or more at
+  // every rate. Other builds draw it from 1 to min(S, 8) to vary the search.
+  function automatic int pick_min_run(int coarse);
+    int min_run;
+    if (T == 256) min_run = (coarse / 2 > 0) ? coarse / 2 : 1;
+    else min_run = $urandom_range((coarse < 8) ? coarse : 8, 1);
+    void'($value$plusargs("MIN_RUN=%d", min_run));
+    return min_run;
+  endfunction
+
   // Scan settings that cover every drawn eye, gate range over every window
   task automatic setup_train(int f, int step_en);
     int lo_min;
@@ -298,7 +309,7 @@
     tr_coarse_step[f]  = coarse;
     cfg_passes[f]      = pick_passes(f);
     cfg_settle[f]      = $urandom_range(16, 2);
-    cfg_min_run[f]     = $urandom_range((coarse < 8) ? coarse : 8, 1);
+    cfg_min_run[f]     = pick_min_run(coarse);
     cfg_gate_start[f]  = {8'(start / T), 8'(start % T)};
     cfg_gate_points[f] = points;
     apb_write(fsp_addr(f, FSP_TRAIN_CFG), {8'h0, 8'(cfg_settle[f]), 5'h0, 3'(cfg_passes[f]),
@@ -573,6 +584,34 @@
     train_job(0, 1);
     check_job(0);
     check_centring(0);
+  endtask
+
+  // Write leveling of seeded channels: the trained WL word of every lane must lie on the
+  // clock period of the true 0-to-1 edge, that is less than one UI from it, because the
+  // feedback repeats every two UI and a word a period off still agrees with the model.
+  task automatic test_train_wl_period(int step_en);
+    int unsigned base;
+    real         edge_taps [32];
+    int          mask;
+    int          err;
+    logic [31:0] data;
+    if ($value$plusargs("CENTRING_SEED=%d", base))
+      for (int ch = 0; ch < NUM_CH; ch++) dram.set_channel_seed(ch, base + ch);
+    boot_train(1, step_en | 8'h02);
+    train_job(0, 1);
+    check_job(0);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      mask = mrw_model_true_centers(ch, 1, 0, edge_taps);
+      for (int lane = 0; lane < L; lane++) begin
+        apb_read(active_addr(ch, lane * SLOTS_PER_LANE + SLOT_WL_DQS), data);
+        err = linear_of(data[15:0]) - int'(edge_taps[lane]);
+        $display("write leveling: channel seed %0d lane %0d word 0x%04h, true edge %0d, error %0d taps",
+                 dram.channel_seed[ch], lane, data[15:0], int'(edge_taps[lane]), err);
+        if (!mask[lane] || err >= T || err <= -T)
+          fail($sformatf("ch %0d lane %0d: WL word 0x%04h is %0d taps from the true edge %0d, not on its clock period",
+                         ch, lane, data[15:0], err, int'(edge_taps[lane])));
+      end
+    end
   endtask
 
   task automatic test_train_corner(int kind);
@@ -1179,7 +1218,7 @@
       if (coarse < 1) coarse = 1;
       void'($value$plusargs("COARSE_STEP=%d", coarse));
       tr_coarse_step[0] = coarse;
-      cfg_min_run[0]    = $urandom_range((coarse < 8) ? coarse : 8, 1);
+      cfg_min_run[0]    = pick_min_run(coarse);
       apb_write(fsp_addr(0, FSP_EYE_CFG), {16'h0, 8'(cfg_min_run[0]), 8'(coarse)});
       $display("set point 0 at %0d MT/s: S %0d F %0d", rate, coarse, cfg_min_run[0]);
     end
@@ -1416,6 +1455,7 @@
           test_train_steps(train_steps_arg() & ~(1 << skip), 1);
         end
         "train_time": test_train_time();
+        "train_wl_period": test_train_wl_period(train_steps_arg());
         default: test_train_centring(train_steps_arg());
       endcase
       ->train_test_done;
@@ -1454,7 +1494,7 @@
     train_test = name;
     if (name inside {"train_full", "train_ca", "train_wl", "train_gate", "train_rd_dq",
                      "train_rd_2d", "train_wr_dq", "train_wr_2d", "train_osc", "train_skip",
-                     "train_time", "train_centring"})
+                     "train_time", "train_centring", "train_wl_period"})
       ->train_go_steps;
     else if (name inside {"train_straddle", "train_narrow", "train_no_eye", "train_stall",
                           "train_switch", "train_restore"})
