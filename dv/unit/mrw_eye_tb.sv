@@ -621,6 +621,59 @@ module mrw_eye_tb;
     end
   endtask
 
+  // Counted-edge corners, one per case: 0 an eye narrower than S and F, 1 an eye across a
+  // UI boundary, 2 a scan clipped at 0, 3 chance votes at both ends of the fine scans,
+  // 4 one unit of the first lane without an eye
+  task automatic config_counted(int which);
+    int boundary;
+    cfg_unit_en = (1 << NUM_UNITS) - 1;
+    cfg_step = pick(4, min2(32, TAPS_PER_UI));
+    cfg_min_run = pick(2, cfg_step);
+    cfg_passes = odd_passes();
+    cfg_range_start = pick(0, 4 * TAPS_PER_UI);
+    cfg_points = pick(8, 24);
+    cfg_rescan = 1;
+    cfg_recenter = 0;
+    noise_width = 0;
+    if (which == 2) cfg_range_start = 0;
+    fit_points();
+    place_windows(0, 0, 0, 0);
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      case (which)
+        0: begin
+          win_kind[u] = WIN_NARROW;
+          win_lo[u]   = pick(cfg_range_start, cfg_range_start + (cfg_points - 2) * cfg_step);
+          win_hi[u]   = win_lo[u] + pick(0, min2(cfg_step, cfg_min_run) - 1);
+        end
+        1: begin
+          boundary = ((pick(cfg_range_start + cfg_step, cfg_range_start + (cfg_points - 2) *
+                            cfg_step) + TAPS_PER_UI - 1) / TAPS_PER_UI) * TAPS_PER_UI;
+          win_kind[u] = WIN_STRADDLE;
+          win_lo[u] = boundary - pick(1, 2 * cfg_step);
+          win_hi[u] = boundary + pick(0, 2 * cfg_step);
+        end
+        2: begin
+          win_kind[u] = WIN_WIDE;
+          win_lo[u]   = pick(-cfg_step, 2);
+          win_hi[u]   = win_lo[u] + pick(cfg_min_run, 3 * cfg_step);
+        end
+        default: begin
+        end
+      endcase
+    end
+    if (which == 3) begin
+      cfg_passes  = 2 * pick(1, 3) + 1;
+      noise_width = pick(1, max2(1, cfg_min_run / 2));
+    end
+    if (which == 4) begin
+      int none;
+      none = pick(0, 7);
+      win_kind[none] = WIN_NONE;
+      win_lo[none] = 1;
+      win_hi[none] = 0;
+    end
+  endtask
+
   task automatic config_rescan_random();
     case (pick(
         0, 4
@@ -1442,6 +1495,12 @@ module mrw_eye_tb;
           config_random();
           run_search(-1, 0, 1'b0);
         end
+      end
+      // Counted-edge corners, every case in turn
+      "eye_counted":
+      for (int i = 0; i < 2 * count; i++) begin
+        config_counted(i % 5);
+        run_search(-1, 0, 1'b0);
       end
       // Closing-pass re-centre searches
       "eye_recenter":
