@@ -17,6 +17,7 @@ module mrw_eye_ctrl
     input  logic     [          2:0] seq_eye_passes,
     input  logic                     seq_eye_rescan,
     input  logic                     seq_eye_recenter,
+    input  logic                     seq_eye_first_run,
     input  logic                     seq_eye_probe_ack,
     input  logic                     seq_eye_pass_valid,
     output logic                     eye_seq_probe_valid,
@@ -30,7 +31,8 @@ module mrw_eye_ctrl
     output delay_t                   ctrl_unit_coarse_pos,
     output eye_pos_t                 ctrl_unit_distance,
     output logic     [          8:0] ctrl_unit_min_len,
-    output logic     [          7:0] ctrl_unit_window,
+    output logic                     ctrl_unit_first_run,
+    output logic                     ctrl_unit_lead_point,
     output logic     [          2:0] ctrl_unit_threshold,
     output logic     [         15:0] ctrl_signature
 );
@@ -66,9 +68,9 @@ module mrw_eye_ctrl
 
   typedef enum logic [3:0] {
     ST_LOAD    = 4'd0,
-    ST_BUMP    = 4'd1,
-    ST_SUB     = 4'd2,
-    ST_BORROW  = 4'd3,
+    ST_SUB     = 4'd1,
+    ST_BORROW  = 4'd2,
+    ST_BUMP    = 4'd3,
     ST_MASK    = 4'd4,
     ST_OFFER   = 4'd5,
     ST_COLLECT = 4'd6,
@@ -81,7 +83,7 @@ module mrw_eye_ctrl
   } step_e;
 
   localparam int unsigned STATE_W = 3 + 4 + 2 * NUM_UNITS + STEP_W + RUN_W + POINT_W + COUNT_W +
-      2 + DELAY_W + ACC_W + MIN_LEN_W + 4 * FIELD_W + 2 * SCAN_W + 2 * FIELD_W + POINT_W + COUNT_W;
+      3 + DELAY_W + ACC_W + MIN_LEN_W + 4 * FIELD_W + 2 * SCAN_W + 2 * FIELD_W + POINT_W + COUNT_W;
   localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
   // ---------------------------------------------------------------------
@@ -99,6 +101,7 @@ module mrw_eye_ctrl
   logic [COUNT_W-1:0] passes_q;
   logic rescan_q;
   logic recenter_q;  // no coarse phase, c_k1 = c_k2 = the given centre
+  logic first_run_q;  // first qualifying run after a failing coarse point
   delay_t range_start_q;
 
   // setup loops
@@ -179,7 +182,7 @@ module mrw_eye_ctrl
             step_d  = ST_SUM;
           end else if (recenter_q) begin
             phase_d = PH_LEFT;
-            step_d  = ST_LOAD;
+            step_d  = ST_SUM;
           end else begin
             phase_d = PH_COARSE;
             step_d  = ST_MASK;
@@ -189,11 +192,14 @@ module mrw_eye_ctrl
 
       PH_COARSE, PH_LEFT, PH_RIGHT: begin
         unique case (step_q)
-          ST_LOAD: step_d = ST_BUMP;
-          ST_BUMP: step_d = ST_SUB;
-          ST_SUB:  step_d = ST_BORROW;
+          ST_SUM:    step_d = ST_CARRY;
+          ST_CARRY:  step_d = ST_HALVE;
+          ST_HALVE:  step_d = ST_LOAD;
+          ST_LOAD:   step_d = ST_SUB;
+          ST_SUB:    step_d = ST_BORROW;
+          ST_BORROW: step_d = ST_BUMP;
 
-          ST_BORROW: begin
+          ST_BUMP: begin
             if (!scan_empty) begin
               step_d = ST_MASK;
             end else if (phase_q == PH_LEFT) begin
@@ -231,7 +237,7 @@ module mrw_eye_ctrl
                 step_d = ST_MASK;
               end else if (unit_ctrl_hit) begin
                 phase_d = PH_LEFT;
-                step_d  = ST_LOAD;
+                step_d  = ST_SUM;
               end else begin
                 phase_d = pass_end_phase;
                 step_d  = pass_end_step;
@@ -307,6 +313,7 @@ module mrw_eye_ctrl
       passes_q      <= '0;
       rescan_q      <= 1'b0;
       recenter_q    <= 1'b0;
+      first_run_q   <= 1'b0;
       range_start_q <= '0;
     end else if (restart) begin
       unit_en_q     <= seq_eye_clear ? '0 : seq_eye_unit_en;
@@ -314,6 +321,7 @@ module mrw_eye_ctrl
       passes_q      <= seq_eye_clear ? '0 : seq_eye_passes;
       rescan_q      <= seq_eye_clear ? 1'b0 : seq_eye_rescan;
       recenter_q    <= seq_eye_clear ? 1'b0 : seq_eye_recenter;
+      first_run_q   <= seq_eye_clear ? 1'b0 : seq_eye_first_run;
       range_start_q <= seq_eye_clear ? '0 : seq_eye_range_start;
     end
   end
@@ -476,10 +484,13 @@ module mrw_eye_ctrl
       endcase
     end else if (phase_q == PH_COARSE || fine_phase) begin
       unique case (step_q)
+        ST_SUM: ctrl_unit_op = EOP_SUM;
+        ST_CARRY: ctrl_unit_op = EOP_CARRY;
+        ST_HALVE: ctrl_unit_op = EOP_SPLIT;
         ST_LOAD: ctrl_unit_op = (phase_q == PH_LEFT) ? EOP_LEFT_LOAD : EOP_RIGHT_LOAD;
-        ST_BUMP: ctrl_unit_op = EOP_STEP;
         ST_SUB: ctrl_unit_op = EOP_SUB;
         ST_BORROW: ctrl_unit_op = EOP_BORROW;
+        ST_BUMP: ctrl_unit_op = (phase_q == PH_LEFT) ? EOP_LEFT_START : EOP_RIGHT_START;
         ST_MASK: ctrl_unit_op = fine_phase ? EOP_FINE_MASK : EOP_COARSE_MASK;
         ST_COLLECT: ctrl_unit_op = seq_eye_pass_valid ? EOP_COUNT : EOP_NONE;
         ST_VOTE: ctrl_unit_op = EOP_VOTE;
@@ -518,7 +529,8 @@ module mrw_eye_ctrl
   assign ctrl_unit_coarse_pos.tap = coarse_pos_q.tap[DELAY_W/2-1:0];
   assign ctrl_unit_distance       = (phase_q == PH_LEFT) ? coarse_split_q : min_run_split_q;
   assign ctrl_unit_min_len        = min_len_q;
-  assign ctrl_unit_window         = (min_run_q == '0) ? RUN_W'(1) : min_run_q;
+  assign ctrl_unit_first_run      = first_run_q;
+  assign ctrl_unit_lead_point     = first_run_q && point_q == '0;
 
   // a unit passes when its count exceeds floor(P / 2)
   assign ctrl_unit_threshold      = {1'b0, passes_q[2:1]} + COUNT_W'(1);
@@ -540,6 +552,7 @@ module mrw_eye_ctrl
     passes_q,
     rescan_q,
     recenter_q,
+    first_run_q,
     range_start_q,
     setup_acc_q,
     min_len_q,

@@ -1,4 +1,4 @@
-// Eye search with majority votes, coarse runs, fine edge scans, rescan passes and centring.
+// Eye search with majority votes, coarse runs, counted fine edges, rescan passes and centring.
 module mrw_eye_search
   import mrw_pkg::*;
 #(
@@ -17,6 +17,7 @@ module mrw_eye_search
     input  logic   [          2:0] seq_eye_passes,
     input  logic                   seq_eye_rescan,
     input  logic                   seq_eye_recenter,
+    input  logic                   seq_eye_first_run,
     input  delay_t [NUM_UNITS-1:0] seq_eye_center,
     output logic                   eye_seq_probe_valid,
     output logic                   eye_seq_probe_uniform,
@@ -41,7 +42,8 @@ module mrw_eye_search
   delay_t                   ctrl_unit_coarse_pos;
   eye_pos_t                 ctrl_unit_distance;
   logic     [          8:0] ctrl_unit_min_len;
-  logic     [          7:0] ctrl_unit_window;
+  logic                     ctrl_unit_first_run;
+  logic                     ctrl_unit_lead_point;
   logic     [          2:0] ctrl_unit_threshold;
   logic     [         15:0] ctrl_signature;
 
@@ -71,6 +73,7 @@ module mrw_eye_search
       .seq_eye_passes       (seq_eye_passes),
       .seq_eye_rescan       (seq_eye_rescan),
       .seq_eye_recenter     (seq_eye_recenter),
+      .seq_eye_first_run    (seq_eye_first_run),
       .seq_eye_probe_ack    (seq_eye_probe_ack),
       .seq_eye_pass_valid   (seq_eye_pass_valid),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
@@ -84,7 +87,8 @@ module mrw_eye_search
       .ctrl_unit_coarse_pos (ctrl_unit_coarse_pos),
       .ctrl_unit_distance   (ctrl_unit_distance),
       .ctrl_unit_min_len    (ctrl_unit_min_len),
-      .ctrl_unit_window     (ctrl_unit_window),
+      .ctrl_unit_first_run  (ctrl_unit_first_run),
+      .ctrl_unit_lead_point (ctrl_unit_lead_point),
       .ctrl_unit_threshold  (ctrl_unit_threshold),
       .ctrl_signature       (ctrl_signature)
   );
@@ -100,7 +104,8 @@ module mrw_eye_search
       .ctrl_unit_coarse_pos(ctrl_unit_coarse_pos),
       .ctrl_unit_distance  (ctrl_unit_distance),
       .ctrl_unit_min_len   (ctrl_unit_min_len),
-      .ctrl_unit_window    (ctrl_unit_window),
+      .ctrl_unit_first_run (ctrl_unit_first_run),
+      .ctrl_unit_lead_point(ctrl_unit_lead_point),
       .ctrl_unit_threshold (ctrl_unit_threshold),
       .seq_eye_pass        (seq_eye_pass),
       .seq_eye_unit_en     (seq_eye_unit_en),

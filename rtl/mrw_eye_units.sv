@@ -1,4 +1,4 @@
-// Per-unit datapath of the eye search: pass counts, votes, runs, edges and centres.
+// Per-unit datapath of the eye search: pass counts, votes, runs, edge counts and centres.
 module mrw_eye_units
   import mrw_pkg::*;
 #(
@@ -12,7 +12,8 @@ module mrw_eye_units
     input  delay_t                   ctrl_unit_coarse_pos,
     input  eye_pos_t                 ctrl_unit_distance,
     input  logic     [          8:0] ctrl_unit_min_len,
-    input  logic     [          7:0] ctrl_unit_window,
+    input  logic                     ctrl_unit_first_run,
+    input  logic                     ctrl_unit_lead_point,
     input  logic     [          2:0] ctrl_unit_threshold,
     input  logic     [NUM_UNITS-1:0] seq_eye_pass,
     input  logic     [NUM_UNITS-1:0] seq_eye_unit_en,
@@ -43,7 +44,7 @@ module mrw_eye_units
   localparam logic [FIELD_W-1:0] LAST_TAP = FIELD_W'(TAPS_PER_UI - 1);
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
-  localparam int unsigned UNIT_STATE_W = 4 + COUNT_W + 2 * RUN_W + 4 * DELAY_W + 2 * FIELD_W;
+  localparam int unsigned UNIT_STATE_W = 4 + COUNT_W + 2 * RUN_W + 5 * DELAY_W + 2 * FIELD_W;
   localparam int unsigned STATE_W = NUM_UNITS * UNIT_STATE_W;
   localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
@@ -52,6 +53,28 @@ module mrw_eye_units
     short_pos.ui  = pos.ui[BYTE_W-1:0];
     short_pos.tap = pos.tap[BYTE_W-1:0];
     return short_pos;
+  endfunction
+
+  function automatic delay_t increment_edge(input delay_t pos);
+    delay_t next_pos;
+    if (pos.tap == LAST_TAP[BYTE_W-1:0]) begin
+      next_pos.ui  = pos.ui + BYTE_W'(1);
+      next_pos.tap = '0;
+    end else begin
+      next_pos.ui  = pos.ui;
+      next_pos.tap = pos.tap + BYTE_W'(1);
+    end
+    return next_pos;
+  endfunction
+
+  // A negative ui lies below every split point
+  function automatic logic at_or_below(input eye_pos_t pos, input delay_t limit);
+    eye_pos_t wide_limit;
+    wide_limit = eye_widen(limit);
+    if (pos.ui[FIELD_W-1]) begin
+      return 1'b1;
+    end
+    return (pos.ui < wide_limit.ui) || (pos.ui == wide_limit.ui && pos.tap <= wide_limit.tap);
   endfunction
 
   function automatic eye_pos_t increment(input eye_pos_t pos);
@@ -78,8 +101,9 @@ module mrw_eye_units
   delay_t [NUM_UNITS-1:0] best_lo_q, best_lo_d;  // c_k1, then the left edge
   delay_t [NUM_UNITS-1:0] best_hi_q, best_hi_d;  // c_k2, then the right edge
   logic [NUM_UNITS-1:0] found_q, found_d;  // found in any pass
-  logic [NUM_UNITS-1:0] edge_hit_q, edge_hit_d;
+  logic [NUM_UNITS-1:0] run_lock_q, run_lock_d;  // first-run search: no run can be chosen
   eye_pos_t [NUM_UNITS-1:0] work_q, work_d;
+  delay_t [NUM_UNITS-1:0] split_q, split_d;  // m, split point of the edge counts
   delay_t [NUM_UNITS-1:0] center_q, center_d;
 
   logic probe_we;
@@ -87,14 +111,13 @@ module mrw_eye_units
   logic vote_we;
   logic [NUM_UNITS-1:0] unit_we;
   logic [NUM_UNITS-1:0] work_we;
+  logic [NUM_UNITS-1:0] split_we;
   logic [NUM_UNITS-1:0] center_we;
   logic [NUM_UNITS-1:0] hit;
   logic [NUM_UNITS-1:0] fine_mask;
   logic restart;
-  logic coarse_op;
 
-  assign restart   = ctrl_unit_op == EOP_RESTART || ctrl_unit_op == EOP_RECENTER;
-  assign coarse_op = ctrl_unit_op == EOP_COARSE_RUN;
+  assign restart = ctrl_unit_op == EOP_RESTART || ctrl_unit_op == EOP_RECENTER;
 
   always_comb begin
     for (int u = 0; u < NUM_UNITS; u++) begin
@@ -164,15 +187,20 @@ module mrw_eye_units
   end
 
   // ---------------------------------------------------------------------
-  // RUN TRACKING AND EDGES
+  // COARSE RUNS AND EDGE COUNTS
   // ---------------------------------------------------------------------
   // Coarse: the current run replaces the best one as soon as it qualifies
-  // and is strictly longer, so a tie keeps the lower k1.
-  // Fine: a run of the window length sets the left edge once (lowest start)
-  // and the right edge every time (highest end).
+  // and is strictly longer, so a tie keeps the lower k1. In a first-run
+  // search the lock keeps out a run that holds point 0 and every run after
+  // the chosen one has closed.
+  // Fine: only positions at or below m count on the left and only those
+  // above m on the right. The left edge starts at the first scan position
+  // and moves up one tap for every counted fail, which gives a_L + 1 - n_L.
+  // The right edge starts one below the first position and moves up for
+  // every probe that is not counted or passes, which gives a_R + n_R - 1.
   // A rescan pass clears the runs of every unit but keeps the edges and the
   // found flags, so a unit found in an earlier pass is never touched again:
-  // its votes are 0 and its run length stays 0.
+  // its votes are 0 and its best length stays 0.
   always_comb begin
     run_len_d   = run_len_q;
     run_start_d = run_start_q;
@@ -180,17 +208,17 @@ module mrw_eye_units
     best_lo_d   = best_lo_q;
     best_hi_d   = best_hi_q;
     found_d     = found_q;
-    edge_hit_d  = edge_hit_q;
+    run_lock_d  = run_lock_q;
     unit_we     = '0;
 
     for (int u = 0; u < NUM_UNITS; u++) begin
       logic   [RUN_W-1:0] run_next;
-      delay_t             here;
+      logic               low_side;
       delay_t             start_sel;
 
-      here      = coarse_op ? ctrl_unit_coarse_pos : narrow(work_q[u]);
       run_next  = (run_len_q[u] == RUN_MAX) ? RUN_MAX : run_len_q[u] + RUN_W'(1);
-      start_sel = (run_len_q[u] == '0) ? here : run_start_q[u];
+      start_sel = (run_len_q[u] == '0) ? ctrl_unit_coarse_pos : run_start_q[u];
+      low_side  = at_or_below(work_q[u], split_q[u]);
 
       unique case (ctrl_unit_op)
         EOP_RESTART: begin
@@ -201,7 +229,7 @@ module mrw_eye_units
           best_lo_d[u]   = '0;
           best_hi_d[u]   = '0;
           found_d[u]     = 1'b0;
-          edge_hit_d[u]  = 1'b0;
+          run_lock_d[u]  = 1'b0;
         end
 
         // The given centre stands for both c_k1 and c_k2 of a run of one point
@@ -213,7 +241,7 @@ module mrw_eye_units
           best_lo_d[u]   = seq_eye_unit_en[u] ? seq_eye_center[u] : '0;
           best_hi_d[u]   = seq_eye_unit_en[u] ? seq_eye_center[u] : '0;
           found_d[u]     = seq_eye_unit_en[u];
-          edge_hit_d[u]  = 1'b0;
+          run_lock_d[u]  = 1'b0;
         end
 
         EOP_PASS: begin
@@ -221,7 +249,7 @@ module mrw_eye_units
           run_len_d[u]   = '0;
           run_start_d[u] = '0;
           best_len_d[u]  = '0;
-          edge_hit_d[u]  = 1'b0;
+          run_lock_d[u]  = 1'b0;
         end
 
         EOP_COARSE_RUN: begin
@@ -229,13 +257,17 @@ module mrw_eye_units
           if (vote_q[u]) begin
             run_len_d[u]   = run_next;
             run_start_d[u] = start_sel;
-            if (MIN_LEN_W'(run_next) >= ctrl_unit_min_len && run_next > best_len_q[u]) begin
+            if (ctrl_unit_lead_point) begin
+              run_lock_d[u] = 1'b1;
+            end else if (!run_lock_q[u] && MIN_LEN_W'(run_next) >= ctrl_unit_min_len &&
+                         run_next > best_len_q[u]) begin
               best_len_d[u] = run_next;
               best_lo_d[u]  = start_sel;
-              best_hi_d[u]  = here;
+              best_hi_d[u]  = ctrl_unit_coarse_pos;
             end
           end else begin
-            run_len_d[u] = '0;
+            run_len_d[u]  = '0;
+            run_lock_d[u] = ctrl_unit_first_run && best_len_q[u] != '0;
           end
         end
 
@@ -244,31 +276,31 @@ module mrw_eye_units
           found_d[u] = found_q[u] || hit[u];
         end
 
-        EOP_LEFT_LOAD, EOP_RIGHT_LOAD: begin
-          unit_we[u]    = 1'b1;
-          run_len_d[u]  = '0;
-          edge_hit_d[u] = 1'b0;
+        EOP_LEFT_START: begin
+          if (hit[u]) begin
+            unit_we[u]   = 1'b1;
+            best_lo_d[u] = narrow(increment(work_q[u]));
+          end
         end
 
-        EOP_LEFT_EDGE, EOP_RIGHT_EDGE: begin
+        EOP_RIGHT_START: begin
           if (hit[u]) begin
-            unit_we[u] = 1'b1;
-            if (vote_q[u]) begin
-              run_len_d[u]   = run_next;
-              run_start_d[u] = start_sel;
-              if (run_next >= ctrl_unit_window) begin
-                if (ctrl_unit_op == EOP_LEFT_EDGE) begin
-                  if (!edge_hit_q[u]) begin
-                    best_lo_d[u]  = start_sel;
-                    edge_hit_d[u] = 1'b1;
-                  end
-                end else begin
-                  best_hi_d[u] = here;
-                end
-              end
-            end else begin
-              run_len_d[u] = '0;
-            end
+            unit_we[u]   = 1'b1;
+            best_hi_d[u] = narrow(work_q[u]);
+          end
+        end
+
+        EOP_LEFT_EDGE: begin
+          if (hit[u] && low_side && !vote_q[u]) begin
+            unit_we[u]   = 1'b1;
+            best_lo_d[u] = increment_edge(best_lo_q[u]);
+          end
+        end
+
+        EOP_RIGHT_EDGE: begin
+          if (hit[u] && (low_side || vote_q[u])) begin
+            unit_we[u]   = 1'b1;
+            best_hi_d[u] = increment_edge(best_hi_q[u]);
           end
         end
 
@@ -286,7 +318,7 @@ module mrw_eye_units
       best_lo_q   <= '0;
       best_hi_q   <= '0;
       found_q     <= '0;
-      edge_hit_q  <= '0;
+      run_lock_q  <= '0;
     end else begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (unit_we[u]) begin
@@ -296,35 +328,42 @@ module mrw_eye_units
           best_lo_q[u]   <= best_lo_d[u];
           best_hi_q[u]   <= best_hi_d[u];
           found_q[u]     <= found_d[u];
-          edge_hit_q[u]  <= edge_hit_d[u];
+          run_lock_q[u]  <= run_lock_d[u];
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------
-  // FINE POSITIONS AND CENTRE
+  // FINE POSITIONS, SPLIT POINT AND CENTRE
   // ---------------------------------------------------------------------
-  // Scan start is (edge + 1) - D with D = S on the left and F on the right,
-  // in split form: STEP adds 1, SUB takes the fields apart, BORROW adds T
-  // back to a negative tap. A negative ui marks a position below 0.
-  // Centre: SUM adds the fields, CARRY folds the tap, HALVE takes
-  // {ui >> 1, (tap + (ui[0] ? T : 0)) >> 1}, which stays below T.
+  // Scan start is (edge - D) + 1 with D = S on the left and F on the right,
+  // in split form: SUB takes the fields apart, BORROW adds T back to a
+  // negative tap, START adds 1. A negative ui marks a position below 0.
+  // Split point and centre: SUM adds the fields, CARRY folds the tap, and
+  // {ui >> 1, (tap + (ui[0] ? T : 0)) >> 1} stays below T.
   always_comb begin
     work_d    = work_q;
+    split_d   = split_q;
     center_d  = center_q;
     work_we   = '0;
+    split_we  = '0;
     center_we = '0;
 
     for (int u = 0; u < NUM_UNITS; u++) begin
-      logic [FIELD_W-1:0] half_base;
+      logic   [FIELD_W-1:0] half_base;
+      delay_t               half;
       half_base = work_q[u].tap + (work_q[u].ui[0] ? TAPS : '0);
+      half.ui   = work_q[u].ui[BYTE_W:1];
+      half.tap  = BYTE_W'(half_base >> 1);
 
       unique case (ctrl_unit_op)
         EOP_RESTART, EOP_RECENTER: begin
           work_we[u]   = 1'b1;
+          split_we[u]  = 1'b1;
           center_we[u] = 1'b1;
           work_d[u]    = '0;
+          split_d[u]   = '0;
           center_d[u]  = '0;
         end
 
@@ -338,7 +377,7 @@ module mrw_eye_units
           work_d[u]  = eye_widen(best_hi_q[u]);
         end
 
-        EOP_STEP: begin
+        EOP_STEP, EOP_LEFT_START, EOP_RIGHT_START: begin
           work_we[u] = 1'b1;
           work_d[u]  = increment(work_q[u]);
         end
@@ -368,14 +407,16 @@ module mrw_eye_units
           work_d[u]  = eye_carry_fix(work_q[u], TAPS);
         end
 
+        EOP_SPLIT: begin
+          if (hit[u]) begin
+            split_we[u] = 1'b1;
+            split_d[u]  = half;
+          end
+        end
+
         EOP_HALVE: begin
           center_we[u] = 1'b1;
-          if (found_q[u]) begin
-            center_d[u].ui  = work_q[u].ui[BYTE_W:1];
-            center_d[u].tap = BYTE_W'(half_base >> 1);
-          end else begin
-            center_d[u] = '0;
-          end
+          center_d[u]  = found_q[u] ? half : '0;
         end
 
         default: begin
@@ -387,11 +428,15 @@ module mrw_eye_units
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_q   <= '0;
+      split_q  <= '0;
       center_q <= '0;
     end else begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (work_we[u]) begin
           work_q[u] <= work_d[u];
+        end
+        if (split_we[u]) begin
+          split_q[u] <= split_d[u];
         end
         if (center_we[u]) begin
           center_q[u] <= center_d[u];
@@ -433,8 +478,9 @@ module mrw_eye_units
     best_lo_q,
     best_hi_q,
     found_q,
-    edge_hit_q,
+    run_lock_q,
     work_q,
+    split_q,
     center_q
   };
   assign state_padded = (FOLD_WORDS * SIG_W)'(state_flat);

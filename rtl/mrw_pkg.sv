@@ -293,12 +293,15 @@ package mrw_pkg;
     EOP_STEP        = 5'd11,  // work position plus one tap
     EOP_SUB         = 5'd12,  // work position minus the distance, raw fields
     EOP_BORROW      = 5'd13,
-    EOP_LEFT_EDGE   = 5'd14,  // left edge filter on the votes
-    EOP_RIGHT_EDGE  = 5'd15,  // right edge filter on the votes
-    EOP_SUM         = 5'd16,  // centre: field sums of the edges
+    EOP_LEFT_EDGE   = 5'd14,  // left edge count on the votes
+    EOP_RIGHT_EDGE  = 5'd15,  // right edge count on the votes
+    EOP_SUM         = 5'd16,  // centre or split point: field sums of the edges
     EOP_CARRY       = 5'd17,
-    EOP_HALVE       = 5'd18,
-    EOP_RECENTER    = 5'd19   // re-centre start: units of unit_en found at their given centre
+    EOP_HALVE       = 5'd18,  // centre from the sum
+    EOP_RECENTER    = 5'd19,  // re-centre start: units of unit_en found at their given centre
+    EOP_SPLIT       = 5'd20,  // split point from the sum
+    EOP_LEFT_START  = 5'd21,  // work position plus one tap, left count from there
+    EOP_RIGHT_START = 5'd22   // work position plus one tap, right count from before it
   } eye_op_e;
 
   function automatic eye_pos_t eye_widen(input delay_t pos);
