@@ -58,6 +58,7 @@ module mrw_train_engine
   logic       [             2:0]      seq_eye_passes;
   logic                               seq_eye_rescan;
   logic                               seq_eye_recenter;
+  logic                               seq_eye_first_run;
   delay_t     [   NUM_UNITS-1:0]      seq_eye_center;
   logic                               eye_seq_probe_valid;
   logic                               eye_seq_probe_uniform;
@@ -164,6 +165,7 @@ module mrw_train_engine
       .seq_eye_passes       (seq_eye_passes),
       .seq_eye_rescan       (seq_eye_rescan),
       .seq_eye_recenter     (seq_eye_recenter),
+      .seq_eye_first_run    (seq_eye_first_run),
       .seq_eye_center       (seq_eye_center),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),
@@ -233,6 +235,7 @@ module mrw_train_engine
       .seq_eye_passes       (seq_eye_passes),
       .seq_eye_rescan       (seq_eye_rescan),
       .seq_eye_recenter     (seq_eye_recenter),
+      .seq_eye_first_run    (seq_eye_first_run),
       .seq_eye_center       (seq_eye_center),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),

@@ -54,6 +54,7 @@ module mrw_train_seq
     output logic   [          2:0] seq_eye_passes,
     output logic                   seq_eye_rescan,
     output logic                   seq_eye_recenter,
+    output logic                   seq_eye_first_run,
     output delay_t [NUM_UNITS-1:0] seq_eye_center,
     input  logic                   eye_seq_probe_valid,
     input  logic                   eye_seq_probe_uniform,
@@ -407,6 +408,9 @@ module mrw_train_seq
   assign seq_eye_passes = regs_eng_cfg.passes;
   assign seq_eye_rescan = ctrl_eye_rescan;
   assign seq_eye_recenter = ctrl_eye_recenter;
+
+  // Write leveling locks onto the first rising edge of the feedback
+  assign seq_eye_first_run = ctrl_step == STEP_WL;
 
   always_comb begin
     seq_eye_center = '0;
