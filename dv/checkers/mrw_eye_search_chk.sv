@@ -11,11 +11,14 @@ module mrw_eye_search_chk
     input logic                    seq_eye_clear,
     input logic                    seq_eye_start,
     input logic    [NUM_UNITS-1:0] seq_eye_unit_en,
+    input delay_t                  seq_eye_range_start,
     input logic    [          9:0] seq_eye_coarse_step,
+    input logic    [          7:0] seq_eye_min_run,
     input logic    [          7:0] seq_eye_points,
     input logic    [          2:0] seq_eye_passes,
     input logic                    seq_eye_rescan,
     input logic                    seq_eye_recenter,
+    input logic                    seq_eye_first_run,
     input logic                    eye_seq_probe_valid,
     input logic                    eye_seq_probe_uniform,
     input logic    [NUM_UNITS-1:0] eye_seq_probe_mask,
@@ -68,6 +71,9 @@ module mrw_eye_search_chk
   logic                 no_points_q;
   logic                 rescan_q;
   logic                 recenter_q;
+  logic                 first_run_q;
+  int                   range_start_q;
+  int                   min_run_q;
   logic [          9:0] pass_step_q;
   logic [NUM_UNITS-1:0] found_before_q;  // found in earlier passes
 
@@ -78,6 +84,9 @@ module mrw_eye_search_chk
       no_points_q    <= 1'b0;
       rescan_q       <= 1'b0;
       recenter_q     <= 1'b0;
+      first_run_q    <= 1'b0;
+      range_start_q  <= 0;
+      min_run_q      <= 0;
       pass_step_q    <= '0;
       found_before_q <= '0;
     end else if (restart) begin
@@ -86,6 +95,9 @@ module mrw_eye_search_chk
       no_points_q    <= seq_eye_clear ? 1'b0 : seq_eye_points == '0;
       rescan_q       <= seq_eye_clear ? 1'b0 : seq_eye_rescan;
       recenter_q     <= seq_eye_clear ? 1'b0 : seq_eye_recenter;
+      first_run_q    <= seq_eye_clear ? 1'b0 : seq_eye_first_run;
+      range_start_q  <= seq_eye_clear ? 0 : linear(seq_eye_range_start);
+      min_run_q      <= seq_eye_clear ? 0 : int'(seq_eye_min_run);
       pass_step_q    <= seq_eye_clear ? '0 : seq_eye_coarse_step;
       found_before_q <= '0;
     end else if (ctrl_unit_op == EOP_PASS) begin
@@ -247,41 +259,55 @@ module mrw_eye_search_chk
     end
   end
 
+  // The edges are counted on either side of the split point m, so each lies
+  // between the outer end of its scan and one tap past the counted range.
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
     int step;
     int run_lo;
     int run_hi;
+    int split;
+    int left_limit;
+    int right_limit;
     int left;
     int right;
     int centre;
 
-    assign step   = int'(run_step_q[u]);
-    assign run_lo = linear(run_lo_q[u]);
-    assign run_hi = linear(run_hi_q[u]);
-    assign left   = linear(eye_seq_left[u]);
-    assign right  = linear(eye_seq_right[u]);
-    assign centre = linear(eye_seq_center[u]);
+    assign step        = int'(run_step_q[u]);
+    assign run_lo      = linear(run_lo_q[u]);
+    assign run_hi      = linear(run_hi_q[u]);
+    assign split       = (run_lo + run_hi) / 2;
+    assign left_limit  = (run_lo + min_run_q - 1 < split) ? run_lo + min_run_q - 1 : split;
+    assign right_limit = (run_hi - min_run_q + 1 > split + 1) ? run_hi - min_run_q + 1 : split + 1;
+    assign left        = linear(eye_seq_left[u]);
+    assign right       = linear(eye_seq_right[u]);
+    assign centre      = linear(eye_seq_center[u]);
 
-    a_left_near_run :
+    a_left_in_scan :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
-        left == run_lo || (left <= run_lo && left >= run_lo - step + 1));
+        left >= run_lo - step + 1 && left <= left_limit + 1);
 
-    a_right_near_run :
+    a_right_in_scan :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
-        right == run_hi || (right >= run_hi && right <= run_hi + step - 1));
+        right <= run_hi + step - 1 && right >= right_limit - 1);
 
     a_edge_taps :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
         int'(eye_seq_left[u].tap) < int'(TAPS_PER_UI) &&
-        int'(eye_seq_right[u].tap) < int'(TAPS_PER_UI) && left <= right);
+        int'(eye_seq_right[u].tap) < int'(TAPS_PER_UI) && left <= right + 1);
 
     a_centre_is_midpoint :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
         centre == (left + right) / 2 && int'(eye_seq_center[u].tap) < int'(TAPS_PER_UI));
+
+    // A first-run search never chooses a run that holds the range start
+    a_first_run_after_fail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eye_seq_done && eye_seq_found[u] && first_run_q && !recenter_q |->
+        run_lo > range_start_q);
 
     a_zero_unfound :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -300,11 +326,14 @@ bind mrw_eye_search mrw_eye_search_chk #(
     .seq_eye_clear        (seq_eye_clear),
     .seq_eye_start        (seq_eye_start),
     .seq_eye_unit_en      (seq_eye_unit_en),
+    .seq_eye_range_start  (seq_eye_range_start),
     .seq_eye_coarse_step  (seq_eye_coarse_step),
+    .seq_eye_min_run      (seq_eye_min_run),
     .seq_eye_points       (seq_eye_points),
     .seq_eye_passes       (seq_eye_passes),
     .seq_eye_rescan       (seq_eye_rescan),
     .seq_eye_recenter     (seq_eye_recenter),
+    .seq_eye_first_run    (seq_eye_first_run),
     .eye_seq_probe_valid  (eye_seq_probe_valid),
     .eye_seq_probe_uniform(eye_seq_probe_uniform),
     .eye_seq_probe_mask   (eye_seq_probe_mask),
