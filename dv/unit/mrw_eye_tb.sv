@@ -35,6 +35,7 @@ module mrw_eye_tb;
   logic   [          2:0] seq_eye_passes;
   logic                   seq_eye_rescan;
   logic                   seq_eye_recenter;
+  logic                   seq_eye_first_run;
   delay_t [NUM_UNITS-1:0] seq_eye_center;
   logic                   eye_seq_probe_valid;
   logic                   eye_seq_probe_uniform;
@@ -66,6 +67,7 @@ module mrw_eye_tb;
       .seq_eye_passes       (seq_eye_passes),
       .seq_eye_rescan       (seq_eye_rescan),
       .seq_eye_recenter     (seq_eye_recenter),
+      .seq_eye_first_run    (seq_eye_first_run),
       .seq_eye_center       (seq_eye_center),
       .eye_seq_probe_valid  (eye_seq_probe_valid),
       .eye_seq_probe_uniform(eye_seq_probe_uniform),
@@ -180,6 +182,7 @@ module mrw_eye_tb;
   int cfg_passes;
   int cfg_rescan;
   int cfg_recenter;
+  int cfg_first_run;  // WL choice of the coarse run
   int cfg_center[32];  // c_k1 = c_k2 of a re-centre search, split words
 
   // Pass windows
@@ -674,6 +677,37 @@ module mrw_eye_tb;
     end
   endtask
 
+  // Write leveling: feedback high for one UI of every two, each unit with its own first
+  // 0-to-1 edge at T / 2 to 3T / 2, so a unit with its edge above T is high at R0 already.
+  // The scan ends before the third high period. Now and then a unit of the second lane
+  // keeps only the period around R0.
+  task automatic config_wl();
+    cfg_unit_en = random_unit_en();
+    cfg_step = pick(2, TAPS_PER_UI / 2);
+    cfg_min_run = pick(1, cfg_step);
+    cfg_passes = odd_passes();
+    cfg_range_start = 0;
+    cfg_points = pick(TAPS_PER_UI / cfg_step, (5 * TAPS_PER_UI / 2 - 1) / cfg_step);
+    cfg_rescan = 1;
+    cfg_recenter = 0;
+    cfg_first_run = 1;
+    fit_points();
+    noise_width = (pick(0, 3) == 0) ? pick(1, 2) : 0;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      int rise;
+      rise = pick(TAPS_PER_UI / 2, 3 * TAPS_PER_UI / 2);
+      win_kind[u] = WIN_WIDE;
+      win_lo[u] = rise - 2 * TAPS_PER_UI;
+      win_hi[u] = rise - TAPS_PER_UI - 1;
+      twin_lo[u] = rise;
+      twin_hi[u] = rise + TAPS_PER_UI - 1;
+      if (u >= 8 && pick(0, 3) == 0) begin
+        twin_lo[u] = 1;
+        twin_hi[u] = 0;
+      end
+    end
+  endtask
+
   task automatic config_rescan_random();
     case (pick(
         0, 4
@@ -929,8 +963,8 @@ module mrw_eye_tb;
       mrw_model_eye_begin_recentre(NUM_UNITS, cfg_unit_en, cfg_center, cfg_step, cfg_min_run,
                                    cfg_passes);
     else
-      mrw_model_eye_begin_rescan(NUM_UNITS, cfg_unit_en, split_word(cfg_range_start), cfg_step,
-                                 cfg_points, cfg_min_run, cfg_passes, cfg_rescan);
+      mrw_model_eye_begin_wl(NUM_UNITS, cfg_unit_en, split_word(cfg_range_start), cfg_step,
+                             cfg_points, cfg_min_run, cfg_passes, cfg_rescan, cfg_first_run);
 
     seq_eye_unit_en     = NUM_UNITS'(cfg_unit_en);
     seq_eye_range_start = delay_t'(split_word(cfg_range_start));
@@ -940,6 +974,7 @@ module mrw_eye_tb;
     seq_eye_passes      = 3'(cfg_passes);
     seq_eye_rescan      = cfg_rescan != 0;
     seq_eye_recenter    = cfg_recenter != 0;
+    seq_eye_first_run   = cfg_first_run != 0;
     for (int u = 0; u < NUM_UNITS; u++) seq_eye_center[u] = delay_t'(16'(cfg_center[u]));
     seq_eye_start      = 1'b1;
     seq_vref_point_ack = vref_ack_with_start;
@@ -949,6 +984,7 @@ module mrw_eye_tb;
     vref_ack_with_start = 1'b0;
     seq_eye_rescan      = 1'($urandom);
     seq_eye_recenter    = 1'($urandom);
+    seq_eye_first_run   = 1'($urandom);
     seq_eye_center      = {NUM_UNITS{delay_t'($urandom)}};
 
     probe               = 0;
@@ -1496,6 +1532,13 @@ module mrw_eye_tb;
           run_search(-1, 0, 1'b0);
         end
       end
+      // Write leveling's first run after a failing coarse point
+      "eye_wl":
+      for (int i = 0; i < 2 * count; i++) begin
+        config_wl();
+        if (i % 6 == 5) run_search(pick(0, 20), pick(0, cfg_passes), 1'b0);
+        else run_search(-1, 0, 1'b0);
+      end
       // Counted-edge corners, every case in turn
       "eye_counted":
       for (int i = 0; i < 2 * count; i++) begin
@@ -1608,6 +1651,7 @@ module mrw_eye_tb;
     default_groups = 0;
     cfg_rescan = 0;
     cfg_recenter = 0;
+    cfg_first_run = 0;
     center_err_sum = 0.0;
     center_err_max = 0.0;
     center_err_count = 0;
@@ -1629,6 +1673,7 @@ module mrw_eye_tb;
     seq_eye_passes      = 3'd1;
     seq_eye_rescan      = 1'b0;
     seq_eye_recenter    = 1'b0;
+    seq_eye_first_run   = 1'b0;
     seq_eye_center      = '0;
     seq_vref_grid       = '0;
     seq_vref_per_lane   = 1'b0;
