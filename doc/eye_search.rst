@@ -3,10 +3,10 @@ Eye search
 
 ``mrw_eye_search`` finds the passing window of up to ``NUM_UNITS`` units in
 parallel and returns its edges and centre. It owns the pass counters, the
-majority vote, the coarse scan with its run tracking, the two fine edge
-scans, the rescan passes and the centring arithmetic. The sequencer writes
-the trims and issues the commands of each probe, and the eye search only
-names positions and takes results. The rules it implements are those of
+majority vote, the coarse scan with its run tracking, the two fine scans
+with their edge counts, the rescan passes and the centring arithmetic. The
+sequencer writes the trims and issues the commands of each probe, and the
+eye search only names positions and takes results. The rules it implements are those of
 *Morwong-PHY interface specification*, sections Probes and One-dimensional
 eye search. This note fixes the timing and the cases those sections leave
 open.
@@ -28,16 +28,16 @@ Module                Holds
 ``mrw_eye_search``    the two parts below, probe positions, edge outputs, signature
 ``mrw_eye_ctrl``      phase and step control, settings, pass bookkeeping, setup
                       loops, coarse position, probe and pass counters
-``mrw_eye_units``     per-unit pass counts, votes, runs, edges, work positions and
-                      centres, as arrays over all units
+``mrw_eye_units``     per-unit pass counts, votes, runs, edges, work positions, split
+                      points and centres, as arrays over all units
 ===================== ==============================================================
 
 The controller drives one operation a cycle into the unit datapath
 (``ctrl_unit_op``, type ``eye_op_e`` in ``mrw_pkg``), together with the
 coarse position, the split distance of the fine scan start, the minimum run
-length, the edge window and the vote threshold. Every unit register is
-written only under an operation, so an idle controller leaves every result
-unchanged. The datapath returns the found flags, whether any unit has a
+length, the first-run mode with a flag for point 0, and the vote threshold.
+Every unit register is written only under an operation, so an idle
+controller leaves every result unchanged. The datapath returns the found flags, whether any unit has a
 qualifying run in the current pass, and whether the next fine probe would be
 empty. Both parts are instantiated once, with the per-unit state held in
 arrays, so the flop names are the same at every build.
@@ -59,6 +59,8 @@ Port                        Behaviour
                             step.
 ``seq_eye_recenter``,       Captured at the start. A re-centre start skips the coarse scan, see
 ``seq_eye_center``          Re-centre start.
+``seq_eye_first_run``       Captured at the start. High in the WL step, where the chosen run is
+                            the first qualifying run after a failing coarse point.
 ``eye_seq_probe_valid``     High from the cycle a probe is offered until the cycle of
                             ``seq_eye_probe_ack``, inclusive. Mask and positions are stable
                             meanwhile.
@@ -95,6 +97,7 @@ Register            Width   Source
 ``passes_q``        3       P
 ``rescan_q``        1       ``seq_eye_rescan``
 ``recenter_q``      1       ``seq_eye_recenter``
+``first_run_q``     1       ``seq_eye_first_run``
 ``range_start_q``   16      R0, for the rescan passes
 ``scan_len_q``      10      S + F of the pass, one more than the fine probes
 ``coarse_pos_q``    2 x 10  R0, widened
@@ -114,8 +117,8 @@ Phase        Work
 IDLE         waits for a start
 SETUP        computes the minimum run length and splits S and F
 COARSE       one uniform probe per coarse point, run tracking
-LEFT         fine scan around ``c_k1``, left edge filter
-RIGHT        fine scan around ``c_k2``, right edge filter
+LEFT         split point ``m``, fine scan around ``c_k1``, left edge count
+RIGHT        fine scan around ``c_k2``, right edge count
 RESCAN       one cycle, sets up the next pass
 CENTRE       split-form midpoint of the edges of every found unit
 DONE         one cycle, ``eye_seq_done`` high
@@ -158,7 +161,7 @@ OFFER       ``eye_seq_probe_valid`` is high. Leaves on the ack, to COLLECT, or t
 COLLECT     Each ``seq_eye_pass_valid`` adds ``seq_eye_pass & mask`` to the per-unit
             3-bit counts. The P-th pulse moves on to VOTE.
 VOTE        ``vote[u] = mask[u] && count[u] >= floor(P / 2) + 1``, registered.
-TRACK       Run tracking (coarse) or the edge filter (fine) on the votes.
+TRACK       Run tracking (coarse) or the edge count (fine) on the votes.
 ADVANCE     Coarse: adds the split S to the position (raw field sums) and counts the
             point. Fine: adds 1 tap to every unit's position. Then either the next MASK
             or the next phase.
@@ -171,36 +174,39 @@ cycles.
 The probe-to-probe timing is fixed. If the P-th pass pulse is in cycle ``t``,
 VOTE is ``t+1``, TRACK ``t+2``, ADVANCE ``t+3``, MASK ``t+4`` and the next
 ``probe_valid`` rises in ``t+5``. Between the last coarse probe and the first
-left probe there are four extra cycles of fine preparation (LOAD, BUMP, SUB,
-BORROW), and the same holds between the last left probe and the first right
-probe.
+left probe there are seven extra cycles (SUM, CARRY, HALVE, LOAD, SUB, BORROW,
+BUMP), and between the last left probe and the first right probe there are
+four (LOAD, SUB, BORROW, BUMP).
 
 Unit operations
 ~~~~~~~~~~~~~~~
 
-================== ==============================================================
-Operation          Unit datapath work
-================== ==============================================================
-``EOP_RESTART``    every unit register to 0 (start or clear)
-``EOP_PASS``       run lengths, run starts, best lengths, edge flags, votes,
-                   counts and the probe mask cleared; found flags and edges kept
+=================== =============================================================
+Operation           Unit datapath work
+=================== =============================================================
+``EOP_RESTART``     every unit register to 0 (start or clear)
+``EOP_PASS``        run lengths, run starts, best lengths, run locks, votes,
+                    counts and the probe mask cleared; found flags and edges kept
 ``EOP_COARSE_MASK`` probe mask from the pass's units, counts cleared
-``EOP_FINE_MASK``  probe mask from the units found in this pass at or above 0
-``EOP_COUNT``      one pass result counted
-``EOP_VOTE``       majority vote
-``EOP_COARSE_RUN`` coarse run tracking
-``EOP_COARSE_END`` units with a qualifying run become found
-``EOP_LEFT_LOAD``  work position from ``c_k1``, run and edge flag cleared
-``EOP_RIGHT_LOAD`` work position from ``c_k2``, run and edge flag cleared
-``EOP_STEP``       work position plus one tap
-``EOP_SUB``        work position minus the split distance, raw fields
-``EOP_BORROW``     negative tap fixed
-``EOP_LEFT_EDGE``  left edge filter
-``EOP_RIGHT_EDGE`` right edge filter
-``EOP_SUM``,       centre arithmetic
-``EOP_CARRY``,
-``EOP_HALVE``
-================== ==============================================================
+``EOP_FINE_MASK``   probe mask from the units found in this pass at or above 0
+``EOP_COUNT``       one pass result counted
+``EOP_VOTE``        majority vote
+``EOP_COARSE_RUN``  coarse run tracking
+``EOP_COARSE_END``  units with a qualifying run become found
+``EOP_LEFT_LOAD``   work position from ``c_k1``
+``EOP_RIGHT_LOAD``  work position from ``c_k2``
+``EOP_SUB``         work position minus the split distance, raw fields
+``EOP_BORROW``      negative tap fixed
+``EOP_LEFT_START``  work position plus one tap, left edge at the new position
+``EOP_RIGHT_START`` work position plus one tap, right edge at the old position
+``EOP_STEP``        work position plus one tap
+``EOP_LEFT_EDGE``   left edge count
+``EOP_RIGHT_EDGE``  right edge count
+``EOP_SUM``,        field sums and carry of the edges, for the split point and the
+``EOP_CARRY``       centre
+``EOP_SPLIT``       split point from the sum
+``EOP_HALVE``       centre from the sum
+=================== =============================================================
 
 Coarse scan and run tracking
 ----------------------------
@@ -228,47 +234,58 @@ pass becomes found when its best length is non-zero. A non-zero best length
 also marks the unit as found in the current pass, which is what the fine
 scans use.
 
-Fine scans and edge filters
----------------------------
+A first-run search (the WL step) adds a lock bit per unit. A pass at point 0
+sets it, so the run that holds ``R0`` is never chosen. A fail clears it while
+no run has been chosen and sets it once one has. While the lock is set the
+best run is not replaced, so the chosen run is the first qualifying run that
+starts after a failing point, and it still grows to its full length.
+
+Fine scans and edge counts
+--------------------------
 
 The fine phases use one signed work position per unit, with 10-bit two's
 complement ui and tap fields. A negative ui marks a position below 0.
 
-Preparation takes four steps:
+The left phase first computes the split point ``m = floor((c_k1 + c_k2) / 2)``
+of every unit found in this pass with the centre arithmetic (SUM, CARRY and
+HALVE, see Centre) and keeps it in a per-unit register. Each scan then takes
+four preparation steps:
 
 =========== ======================================================================
 Step        Work
 =========== ======================================================================
-LOAD        work = best start (LEFT) or best end (RIGHT). Current runs and the
-            left-edge flag are cleared.
-BUMP        work = work + 1 tap, with carry at T.
+LOAD        work = best start (LEFT) or best end (RIGHT)
 SUB         work.ui -= D.ui and work.tap -= D.tap, with D the split S (LEFT) or
-            the split F (RIGHT).
-BORROW      a negative tap gets T added and ui loses 1.
+            the split F (RIGHT)
+BORROW      a negative tap gets T added and ui loses 1
+BUMP        work = work + 1 tap, with carry at T, and the edge register of every
+            unit found in this pass is loaded
 =========== ======================================================================
 
 This gives the first scan position ``c_k1 + 1 - S`` on the left and
 ``c_k2 + 1 - F`` on the right, with S the step of the pass. A scan has
-``S + F - 1`` positions. When that is 0 or less, BORROW moves straight on to
-the next phase. After each probe ADVANCE adds one tap, so positions ascend by
+``S + F - 1`` positions. When that is 0 or less, BUMP moves straight on to the
+next phase. After each probe ADVANCE adds one tap, so positions ascend by
 one.
 
-The edge filter uses a window ``W = max(F, 1)`` and only counts units found
-in this pass. In TRACK each such unit updates a run of consecutive passing
-positions, as in the coarse scan but with the length held at 255:
+We do not form ``a_L``, ``a_R`` or the pass counts. Every left position is at
+or below ``c_k1 + F - 1``, so it is counted exactly when it is at or below
+``m``, and every right position is at or above ``c_k2 - F + 1``, so it is
+counted exactly when it is above ``m``. In TRACK each unit compares its work
+position with its split point and moves its edge register up by one tap:
 
-* LEFT: the first time a run reaches ``W``, its start becomes the left edge
-  and a per-unit flag blocks later updates. Positions ascend, so this is the
-  lowest ``x`` with ``x`` to ``x + W - 1`` all passing.
-* RIGHT: every time a run is ``W`` or longer, the current position becomes the
-  right edge. The last one written is the highest ``x`` with ``x - W + 1`` to
-  ``x`` all passing.
+* LEFT: the edge starts at the first scan position and moves up on every
+  failing probe at or below ``m``. It ends at the first position plus the
+  number of counted fails, which is ``a_L + 1 - n_L``.
+* RIGHT: the edge starts one below the first scan position and moves up on
+  every probe at or below ``m`` and on every passing probe above it. The
+  uncounted positions take it to ``a_R - 1``, and each counted pass adds one.
 
-The edge registers are loaded with ``c_k1`` and ``c_k2`` by the coarse phase,
-so a unit whose filter never fires keeps them. A window is only judged on
-scanned positions. For the left scan the last candidate start is therefore
-``c_k1 + F - W``, and for the right scan the first candidate end is
-``c_k2 - F + W``.
+A position below 0 is outside the probe mask, so its vote is 0 and it counts
+as a fail. The left edge can start below 0. It is held modulo 256 UI, which
+is exact because it ends at 0 or above. Each unit thus needs a split point
+register but no pass counter, and TRACK does one 10-bit compare and one
+increment with carry at T.
 
 Rescan passes
 -------------
@@ -289,12 +306,12 @@ Every coarse point of the new grid is probed again, including those of the
 earlier grids, and nothing of an earlier pass is reused except the found flags
 and the edges of the units it found. Those units are outside the probe mask
 of every later probe. Their votes are 0 and their best length stays 0, so
-neither run tracking nor the edge filters touch their edges again. The
+neither run tracking nor the edge counts touch their edges again. The
 decision to rescan uses the found flags after the last fine scan of the pass,
 or after its coarse scan when that found nothing.
 
 A pass costs the setup, about ``N * (P + 5)`` cycles of coarse probes and
-``2 * (S + F - 1) * (P + 5) + 8`` cycles of fine probes when it finds a unit,
+``2 * (S + F - 1) * (P + 5) + 11`` cycles of fine probes when it finds a unit,
 plus the sequencer's trim writes and settle time per probe. The worst search
 (S = T = 256, F small, some unit never found) runs nine passes, the last ones
 at 255 points.
@@ -311,15 +328,14 @@ like a restart but marks every enabled unit as found in this pass, with
 ``c_k1 = c_k2 = seq_eye_center[u]``. SETUP then splits S and F as usual and
 goes to LEFT instead of COARSE, and the search ends after the right scan:
 
-* the fine scans are exactly steps 3 and 4 with the given S and F, and a
-  position below 0 is not probed and counts as a fail;
-* an edge whose filter never fires stays at the given centre;
+* the fine scans are exactly steps 3 and 4 with the given S and F, and the
+  split point is the given centre;
 * ``seq_eye_points`` is not used, and ``seq_eye_rescan`` is ignored, because
   every enabled unit is found;
 * ``eye_seq_found`` equals ``seq_eye_unit_en`` at ``done``.
 
 No extra per-unit register is needed, since the centres go straight into the
-edge registers.
+edge registers and the split point comes from them as in a coarse pass.
 
 Centre
 ------
@@ -343,8 +359,9 @@ result is ``((ui - 1) / 2) * T + floor((T + tap) / 2)``. Since ``tap < T``,
 the shift. This holds for odd T as well. The sum ui is at most 511, so the
 centre ui fits 8 bits.
 
-HALVE writes ``eye_seq_center`` (0 for units not found), and the next cycle is
-DONE. The centre is computed once, after the last pass, for every found unit.
+In CENTRE, HALVE writes ``eye_seq_center`` (0 for units not found), and the
+next cycle is DONE. In LEFT the same sum goes to the split point instead. The
+centre is computed once, after the last pass, for every found unit.
 
 Timing
 ------
@@ -352,14 +369,15 @@ Timing
 Every stage is one 10-bit add or subtract with a compare or a mux behind it,
 well inside one 1.875 ns cycle at the slow corner. The widest logic is the
 probe mask reduction (an OR over ``NUM_UNITS`` bits) that the controller reads
-in the fine MASK step, and the 3-bit pass counters of every unit.
+in the fine MASK step, the 3-bit pass counters of every unit, and the
+split-point compare that feeds the edge increment in TRACK.
 
 Cases the specification leaves open
 -----------------------------------
 
-* F = 0: the run qualification uses ``max(1, ceil(0 / S)) = 1``, each scan
-  still has ``S + F - 1 = S - 1`` positions, and the edge filters use a
-  window of one position.
+* F = 0: the run qualification uses ``max(1, ceil(0 / S)) = 1``, and each
+  scan has ``S + F - 1 = S - 1`` positions. The counts follow the same rule,
+  with ``a_L = c_k1 - 1`` and ``a_R = c_k2 + 1``.
 * A fine position where every found unit is below 0 is not offered as a probe
   and counts as a fail.
 * N = 0 or an empty ``unit_en`` offers no probe and ends with nothing found,
@@ -368,7 +386,8 @@ Cases the specification leaves open
   uses the same ``count > P / 2`` rule.
 * S is not limited to 1 to T by this unit. The setup split handles any S up
   to 511, and S = 0 finds nothing unless F = 0. A search with rescans and S
-  of 0 or 1 runs one pass.
+  of 0 or 1 runs one pass. With S = 0 and F = 0 both scans are empty and
+  the left edge comes out at ``c_k1 + 1``, one tap above the count rule.
 * A re-centre start with ``seq_eye_unit_en`` empty offers no probe and ends
   with nothing found.
 * ``eye_seq_probe_uniform`` marks the coarse probes only. A fine probe is
@@ -387,8 +406,8 @@ Checks
 ------
 
 ``mrw_eye_search_chk`` is bound into every instance. It keeps its own copy
-of P, ``unit_en``, N, the rescan flag and the step of the current pass, and
-checks the following.
+of P, ``unit_en``, N, F, ``R0``, the rescan and first-run flags and the step
+of the current pass, and checks the following.
 
 * Exactly P pass pulses arrive between an ack and the next ``probe_valid`` or
   ``done``, and no pulse arrives outside that interval.
@@ -405,10 +424,13 @@ checks the following.
   point ends with every enabled unit found, or with S below 2.
 * ``done`` is a one-cycle pulse, and ``found`` is within ``unit_en``.
 * At ``done``, for each found unit, with S the step of the pass that found
-  it, the left edge lies within ``c_k1 - S + 1`` to ``c_k1``, the right edge
-  within ``c_k2`` to ``c_k2 + S - 1``, both taps are below T, and the centre
-  equals the linear ``floor((left + right) / 2)``. Units not found show a
-  centre and edges of 0.
+  it, the left edge lies within ``c_k1 - S + 1`` to ``a_L + 1``, the right
+  edge within ``a_R - 1`` to ``c_k2 + S - 1``, the left edge is at most one
+  above the right edge, both taps are below T, and the centre equals the
+  linear ``floor((left + right) / 2)``. Units not found show a centre and
+  edges of 0.
+* In a first-run search, the chosen run of every found unit starts above
+  ``R0``.
 
 The checks are sampled at probe offers and at ``done`` rather than in every
 cycle, so a register upset injected by the fault tests, which aborts the
@@ -428,3 +450,6 @@ coarse grid), ``eye_rescan_mixed`` (bits with no eye next to narrow ones),
 Each of them fails when its stimulus reaches no rescan probe.
 ``eye_recenter`` runs re-centre starts around centres that have moved by up
 to S from the eye, some of them close to 0, with noise and clears.
+``eye_counted`` runs the corners of the edge counts, and ``eye_wl`` runs
+first-run searches on periodic feedback, including runs that start at point
+0.

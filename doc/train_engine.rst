@@ -179,6 +179,10 @@ word, read at the start of the closing pass of the channel, on
 because a gate window can be 2T wide, so ``seq_eye_coarse_step`` is 10 bits
 wide to carry 512 at ``T = 256``.
 
+In the WL step ``seq_eye_first_run`` is high, and the eye search takes the
+first qualifying run after a failing coarse point instead of the longest one
+(*Morwong-PHY interface specification*, Steps).
+
 A grid point uses ``S' = max(1, S >> 1)`` and ``N' = min(2N - 1, 255)`` when
 ``vref_seq_halve`` is high. F is ``MIN_RUN`` and P is ``PASSES`` everywhere.
 The pattern unit's mode follows the step: PM_CBT for CA, PM_WL for WL,

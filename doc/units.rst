@@ -131,6 +131,7 @@ Port                      Dir Type                    Meaning
 ``seq_eye_passes``        in  [2:0]                   P
 ``seq_eye_rescan``        in  logic                   run rescan passes (interface spec, step 5)
 ``seq_eye_recenter``      in  logic                   re-centre start, no coarse scan
+``seq_eye_first_run``     in  logic                   WL step, first run after a failing point
 ``seq_eye_center``        in  delay_t [NUM_UNITS-1:0] ``c_k1 = c_k2`` per unit, re-centre start
 ``eye_seq_probe_valid``   out logic                   a probe position is ready
 ``eye_seq_probe_uniform`` out logic                   every unit in the mask is at probe_pos[0]
