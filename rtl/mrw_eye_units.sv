@@ -44,7 +44,7 @@ module mrw_eye_units
   localparam logic [FIELD_W-1:0] LAST_TAP = FIELD_W'(TAPS_PER_UI - 1);
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
-  localparam int unsigned UNIT_STATE_W = 4 + COUNT_W + 2 * RUN_W + 5 * DELAY_W + 2 * FIELD_W;
+  localparam int unsigned UNIT_STATE_W = 4 + COUNT_W + 2 * RUN_W + 4 * DELAY_W + 2 * FIELD_W;
   localparam int unsigned STATE_W = NUM_UNITS * UNIT_STATE_W;
   localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
@@ -103,15 +103,13 @@ module mrw_eye_units
   logic [NUM_UNITS-1:0] found_q, found_d;  // found in any pass
   logic [NUM_UNITS-1:0] run_lock_q, run_lock_d;  // first-run search: no run can be chosen
   eye_pos_t [NUM_UNITS-1:0] work_q, work_d;
-  delay_t [NUM_UNITS-1:0] split_q, split_d;  // m, split point of the edge counts
-  delay_t [NUM_UNITS-1:0] center_q, center_d;
+  delay_t [NUM_UNITS-1:0] center_q, center_d;  // m during the fine scans, then the centre
 
   logic probe_we;
   logic count_we;
   logic vote_we;
   logic [NUM_UNITS-1:0] unit_we;
   logic [NUM_UNITS-1:0] work_we;
-  logic [NUM_UNITS-1:0] split_we;
   logic [NUM_UNITS-1:0] center_we;
   logic [NUM_UNITS-1:0] hit;
   logic [NUM_UNITS-1:0] fine_mask;
@@ -218,7 +216,7 @@ module mrw_eye_units
 
       run_next  = (run_len_q[u] == RUN_MAX) ? RUN_MAX : run_len_q[u] + RUN_W'(1);
       start_sel = (run_len_q[u] == '0) ? ctrl_unit_coarse_pos : run_start_q[u];
-      low_side  = at_or_below(work_q[u], split_q[u]);
+      low_side  = at_or_below(work_q[u], center_q[u]);
 
       unique case (ctrl_unit_op)
         EOP_RESTART: begin
@@ -341,13 +339,13 @@ module mrw_eye_units
   // in split form: SUB takes the fields apart, BORROW adds T back to a
   // negative tap, START adds 1. A negative ui marks a position below 0.
   // Split point and centre: SUM adds the fields, CARRY folds the tap, and
-  // {ui >> 1, (tap + (ui[0] ? T : 0)) >> 1} stays below T.
+  // {ui >> 1, (tap + (ui[0] ? T : 0)) >> 1} stays below T. The centre
+  // register holds the split point of the units found in the pass until
+  // CENTRE overwrites it after the last pass.
   always_comb begin
     work_d    = work_q;
-    split_d   = split_q;
     center_d  = center_q;
     work_we   = '0;
-    split_we  = '0;
     center_we = '0;
 
     for (int u = 0; u < NUM_UNITS; u++) begin
@@ -360,10 +358,8 @@ module mrw_eye_units
       unique case (ctrl_unit_op)
         EOP_RESTART, EOP_RECENTER: begin
           work_we[u]   = 1'b1;
-          split_we[u]  = 1'b1;
           center_we[u] = 1'b1;
           work_d[u]    = '0;
-          split_d[u]   = '0;
           center_d[u]  = '0;
         end
 
@@ -409,8 +405,8 @@ module mrw_eye_units
 
         EOP_SPLIT: begin
           if (hit[u]) begin
-            split_we[u] = 1'b1;
-            split_d[u]  = half;
+            center_we[u] = 1'b1;
+            center_d[u]  = half;
           end
         end
 
@@ -428,15 +424,11 @@ module mrw_eye_units
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_q   <= '0;
-      split_q  <= '0;
       center_q <= '0;
     end else begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (work_we[u]) begin
           work_q[u] <= work_d[u];
-        end
-        if (split_we[u]) begin
-          split_q[u] <= split_d[u];
         end
         if (center_we[u]) begin
           center_q[u] <= center_d[u];
@@ -480,7 +472,6 @@ module mrw_eye_units
     found_q,
     run_lock_q,
     work_q,
-    split_q,
     center_q
   };
   assign state_padded = (FOLD_WORDS * SIG_W)'(state_flat);
