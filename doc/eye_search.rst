@@ -28,8 +28,8 @@ Module                Holds
 ``mrw_eye_search``    the two parts below, probe positions, edge outputs, signature
 ``mrw_eye_ctrl``      phase and step control, settings, pass bookkeeping, setup
                       loops, coarse position, probe and pass counters
-``mrw_eye_units``     per-unit pass counts, votes, runs, edges, work positions, split
-                      points and centres, as arrays over all units
+``mrw_eye_units``     per-unit pass counts, votes, runs, edges, work positions and
+                      centres, as arrays over all units
 ===================== ==============================================================
 
 The controller drives one operation a cycle into the unit datapath
@@ -78,7 +78,8 @@ Port                        Behaviour
                             it, held until the next start or clear. It is guaranteed only from
                             ``done`` on.
 ``eye_seq_center``          Written in the cycle before ``done`` and held until the next start
-                            or clear. It is 0 for a unit that was not found.
+                            or clear. It is 0 for a unit that was not found. During the search
+                            it shows the split points of the fine scans and is not a result.
 ``eye_seq_left``,           The edges of the pass that found the unit, held from ``done`` until
 ``eye_seq_right``           the next start or clear, 0 for a unit that was not found.
 =========================== ===================================================================
@@ -248,8 +249,8 @@ complement ui and tap fields. A negative ui marks a position below 0.
 
 The left phase first computes the split point ``m = floor((c_k1 + c_k2) / 2)``
 of every unit found in this pass with the centre arithmetic (SUM, CARRY and
-HALVE, see Centre) and keeps it in a per-unit register. Each scan then takes
-four preparation steps:
+HALVE, see Centre) and keeps it in the unit's centre register, which is not
+needed before CENTRE. Each scan then takes four preparation steps:
 
 =========== ======================================================================
 Step        Work
@@ -283,9 +284,9 @@ position with its split point and moves its edge register up by one tap:
 
 A position below 0 is outside the probe mask, so its vote is 0 and it counts
 as a fail. The left edge can start below 0. It is held modulo 256 UI, which
-is exact because it ends at 0 or above. Each unit thus needs a split point
-register but no pass counter, and TRACK does one 10-bit compare and one
-increment with carry at T.
+is exact because it ends at 0 or above. No unit needs a pass counter or an
+extra register, and TRACK does one 10-bit compare and one increment with
+carry at T.
 
 Rescan passes
 -------------
@@ -360,8 +361,9 @@ the shift. This holds for odd T as well. The sum ui is at most 511, so the
 centre ui fits 8 bits.
 
 In CENTRE, HALVE writes ``eye_seq_center`` (0 for units not found), and the
-next cycle is DONE. In LEFT the same sum goes to the split point instead. The
-centre is computed once, after the last pass, for every found unit.
+next cycle is DONE. The centre is computed once, after the last pass, for
+every found unit. In LEFT, SPLIT writes the same half into the centre
+register of the units found in the pass, as their split point.
 
 Timing
 ------
