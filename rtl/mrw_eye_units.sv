@@ -189,8 +189,8 @@ module mrw_eye_units
   // ---------------------------------------------------------------------
   // Coarse: the current run replaces the best one as soon as it qualifies
   // and is strictly longer, so a tie keeps the lower k1. In a first-run
-  // search the lock keeps out a run that holds point 0 and every run after
-  // the chosen one has closed.
+  // search the lock keeps out the run that holds point 0, and every later
+  // run once the chosen one has ended.
   // Fine: only positions at or below m count on the left and only those
   // above m on the right. The left edge starts at the first scan position
   // and moves up one tap for every counted fail, which gives a_L + 1 - n_L.
@@ -274,6 +274,8 @@ module mrw_eye_units
           found_d[u] = found_q[u] || hit[u];
         end
 
+        // The start can lie below 0. Its ui wraps, which is harmless because
+        // the left edge always ends at 0 or above.
         EOP_LEFT_START: begin
           if (hit[u]) begin
             unit_we[u]   = 1'b1;
