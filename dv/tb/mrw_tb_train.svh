@@ -316,6 +316,9 @@
                                             8'(step_en)});
     apb_write(fsp_addr(f, FSP_EYE_CFG), {16'h0, 8'(cfg_min_run[f]), 8'(coarse)});
     apb_write(fsp_addr(f, FSP_GATE_CFG), {8'h0, 8'(points), cfg_gate_start[f]});
+    // A 2D step at TAPS_PER_UI 256 with P = 7 runs past the reset STEP_LIMIT of 200,000
+    // cycles, so the limit is raised as firmware would for these settings
+    if (T == 256) apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd2_000_000);
     if ((step_en & 8'h7B) != 0)
       apb_write(16'(32'(REG_FSP2_BASE) + 32'h10 * f), {14'h0, 2'(tr_pattern[f]), 8'h0, 8'd32});
     for (int kind = 0; kind < NUM_KINDS; kind++) dflt[f][kind] = KIND_RESET_VALUE[kind];
