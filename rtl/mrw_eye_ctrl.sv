@@ -47,7 +47,7 @@ module mrw_eye_ctrl
   localparam int unsigned MIN_LEN_W = 9;  // reaches 256 when no run can qualify
   localparam int unsigned ACC_W = 10;
   localparam int unsigned COUNT_W = 3;
-  localparam int unsigned SCAN_W = 10;  // S + F
+  localparam int unsigned SCAN_W = 10;  // S + 2F, up to 1022 with S at most 2T = 512
   localparam int unsigned SIG_W = 16;
   localparam int unsigned DELAY_W = $bits(delay_t);
 
@@ -67,19 +67,21 @@ module mrw_eye_ctrl
   } phase_e;
 
   typedef enum logic [3:0] {
-    ST_LOAD    = 4'd0,
-    ST_SUB     = 4'd1,
-    ST_BORROW  = 4'd2,
-    ST_BUMP    = 4'd3,
-    ST_MASK    = 4'd4,
-    ST_OFFER   = 4'd5,
-    ST_COLLECT = 4'd6,
-    ST_VOTE    = 4'd7,
-    ST_TRACK   = 4'd8,
-    ST_ADVANCE = 4'd9,
-    ST_SUM     = 4'd10,
-    ST_CARRY   = 4'd11,
-    ST_HALVE   = 4'd12
+    ST_LOAD          = 4'd0,
+    ST_SUB           = 4'd1,
+    ST_BORROW        = 4'd2,
+    ST_BUMP          = 4'd3,
+    ST_MASK          = 4'd4,
+    ST_OFFER         = 4'd5,
+    ST_COLLECT       = 4'd6,
+    ST_VOTE          = 4'd7,
+    ST_TRACK         = 4'd8,
+    ST_ADVANCE       = 4'd9,
+    ST_SUM           = 4'd10,
+    ST_CARRY         = 4'd11,
+    ST_HALVE         = 4'd12,
+    ST_SUB_COARSE    = 4'd13,
+    ST_BORROW_COARSE = 4'd14
   } step_e;
 
   localparam int unsigned STATE_W = 3 + 4 + 2 * NUM_UNITS + STEP_W + RUN_W + POINT_W + COUNT_W +
@@ -109,7 +111,7 @@ module mrw_eye_ctrl
   logic [MIN_LEN_W-1:0] min_len_q, min_len_d;
   eye_pos_t coarse_split_q, coarse_split_d;  // S as {ui, tap}
   eye_pos_t min_run_split_q, min_run_split_d;  // F as {ui, tap}
-  logic [SCAN_W-1:0] scan_len_q;  // S + F, one more than the fine probes
+  logic [SCAN_W-1:0] scan_len_q;  // S + 2F, one more than the fine probes
   logic [SCAN_W-1:0] scan_pos_q, scan_pos_d;
 
   // coarse position and probe counters
@@ -134,6 +136,7 @@ module mrw_eye_ctrl
   logic rescan_due;
   logic [NUM_UNITS-1:0] missing;
   logic [STEP_W-1:0] half_step;
+  logic [SCAN_W-1:0] min_run_twice;
   logic [POINT_W-1:0] grown_points;
   phase_e pass_end_phase;
   step_e pass_end_step;
@@ -158,6 +161,7 @@ module mrw_eye_ctrl
   assign missing = unit_en_q & ~unit_ctrl_found;
   assign rescan_due = rescan_q && !recenter_q && coarse_step_q >= STEP_W'(2) && missing != '0;
   assign half_step = coarse_step_q >> 1;
+  assign min_run_twice = SCAN_W'({seq_eye_min_run, 1'b0});
   assign grown_points = points_q[POINT_W-1] ? POINT_MAX :
       (points_q == '0) ? '0 : {points_q[POINT_W-2:0], 1'b0} - POINT_W'(1);
   assign pass_end_phase = rescan_due ? PH_RESCAN : PH_CENTRE;
@@ -192,12 +196,14 @@ module mrw_eye_ctrl
 
       PH_COARSE, PH_LEFT, PH_RIGHT: begin
         unique case (step_q)
-          ST_SUM:    step_d = ST_CARRY;
-          ST_CARRY:  step_d = ST_HALVE;
-          ST_HALVE:  step_d = ST_LOAD;
-          ST_LOAD:   step_d = ST_SUB;
-          ST_SUB:    step_d = ST_BORROW;
-          ST_BORROW: step_d = ST_BUMP;
+          ST_SUM:           step_d = ST_CARRY;
+          ST_CARRY:         step_d = ST_HALVE;
+          ST_HALVE:         step_d = ST_LOAD;
+          ST_LOAD:          step_d = ST_SUB;
+          ST_SUB:           step_d = ST_BORROW;
+          ST_BORROW:        step_d = (phase_q == PH_LEFT) ? ST_SUB_COARSE : ST_BUMP;
+          ST_SUB_COARSE:    step_d = ST_BORROW_COARSE;
+          ST_BORROW_COARSE: step_d = ST_BUMP;
 
           ST_BUMP: begin
             if (!scan_empty) begin
@@ -336,12 +342,12 @@ module mrw_eye_ctrl
       pass_units_q  <= seq_eye_clear ? '0 : seq_eye_unit_en;
       coarse_step_q <= seq_eye_clear ? '0 : seq_eye_coarse_step;
       points_q      <= seq_eye_clear ? '0 : seq_eye_points;
-      scan_len_q    <= seq_eye_clear ? '0 : SCAN_W'(seq_eye_coarse_step) + SCAN_W'(seq_eye_min_run);
+      scan_len_q    <= seq_eye_clear ? '0 : SCAN_W'(seq_eye_coarse_step) + min_run_twice;
     end else if (phase_q == PH_RESCAN) begin
       pass_units_q  <= missing;
       coarse_step_q <= half_step;
       points_q      <= grown_points;
-      scan_len_q    <= SCAN_W'(half_step) + SCAN_W'(min_run_q);
+      scan_len_q    <= SCAN_W'(half_step) + SCAN_W'({min_run_q, 1'b0});
     end
   end
 
@@ -488,8 +494,8 @@ module mrw_eye_ctrl
         ST_CARRY: ctrl_unit_op = EOP_CARRY;
         ST_HALVE: ctrl_unit_op = EOP_SPLIT;
         ST_LOAD: ctrl_unit_op = (phase_q == PH_LEFT) ? EOP_LEFT_LOAD : EOP_RIGHT_LOAD;
-        ST_SUB: ctrl_unit_op = EOP_SUB;
-        ST_BORROW: ctrl_unit_op = EOP_BORROW;
+        ST_SUB, ST_SUB_COARSE: ctrl_unit_op = EOP_SUB;
+        ST_BORROW, ST_BORROW_COARSE: ctrl_unit_op = EOP_BORROW;
         ST_BUMP: ctrl_unit_op = (phase_q == PH_LEFT) ? EOP_LEFT_START : EOP_RIGHT_START;
         ST_MASK: ctrl_unit_op = fine_phase ? EOP_FINE_MASK : EOP_COARSE_MASK;
         ST_COLLECT: ctrl_unit_op = seq_eye_pass_valid ? EOP_COUNT : EOP_NONE;
@@ -527,7 +533,7 @@ module mrw_eye_ctrl
   assign ctrl_unit_pass_units     = pass_units_q;
   assign ctrl_unit_coarse_pos.ui  = coarse_pos_q.ui[DELAY_W/2-1:0];
   assign ctrl_unit_coarse_pos.tap = coarse_pos_q.tap[DELAY_W/2-1:0];
-  assign ctrl_unit_distance       = (phase_q == PH_LEFT) ? coarse_split_q : min_run_split_q;
+  assign ctrl_unit_distance       = (step_q == ST_SUB_COARSE) ? coarse_split_q : min_run_split_q;
   assign ctrl_unit_min_len        = min_len_q;
   assign ctrl_unit_first_run      = first_run_q;
   assign ctrl_unit_lead_point     = first_run_q && point_q == '0;
