@@ -44,7 +44,7 @@ module mrw_eye_units
   localparam logic [FIELD_W-1:0] LAST_TAP = FIELD_W'(TAPS_PER_UI - 1);
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
-  localparam int unsigned UNIT_STATE_W = 4 + COUNT_W + 2 * RUN_W + 4 * DELAY_W + 2 * FIELD_W;
+  localparam int unsigned UNIT_STATE_W = 5 + COUNT_W + 2 * RUN_W + 4 * DELAY_W + 2 * FIELD_W;
   localparam int unsigned STATE_W = NUM_UNITS * UNIT_STATE_W;
   localparam int unsigned FOLD_WORDS = (STATE_W + SIG_W - 1) / SIG_W;
 
@@ -102,6 +102,7 @@ module mrw_eye_units
   delay_t [NUM_UNITS-1:0] best_hi_q, best_hi_d;  // c_k2, then the right edge
   logic [NUM_UNITS-1:0] found_q, found_d;  // found in any pass
   logic [NUM_UNITS-1:0] run_lock_q, run_lock_d;  // first-run search: no run can be chosen
+  logic [NUM_UNITS-1:0] left_flat_q, left_flat_d;  // first-run search: no left probe failed
   eye_pos_t [NUM_UNITS-1:0] work_q, work_d;
   delay_t [NUM_UNITS-1:0] center_q, center_d;  // m during the fine scans, then the centre
 
@@ -199,6 +200,9 @@ module mrw_eye_units
   // A rescan pass clears the runs of every unit but keeps the edges and the
   // found flags, so a unit found in an earlier pass is never touched again:
   // its votes are 0 and its best length stays 0.
+  // A first-run unit that passes every probe of its left scan has shown no
+  // transition. It stays found until HALVE, so it takes no rescan pass, and
+  // is then dropped with its centre and edges.
   always_comb begin
     run_len_d   = run_len_q;
     run_start_d = run_start_q;
@@ -207,6 +211,7 @@ module mrw_eye_units
     best_hi_d   = best_hi_q;
     found_d     = found_q;
     run_lock_d  = run_lock_q;
+    left_flat_d = left_flat_q;
     unit_we     = '0;
 
     for (int u = 0; u < NUM_UNITS; u++) begin
@@ -228,6 +233,7 @@ module mrw_eye_units
           best_hi_d[u]   = '0;
           found_d[u]     = 1'b0;
           run_lock_d[u]  = 1'b0;
+          left_flat_d[u] = 1'b0;
         end
 
         // The given centre stands for both c_k1 and c_k2 of a run of one point
@@ -240,6 +246,7 @@ module mrw_eye_units
           best_hi_d[u]   = seq_eye_unit_en[u] ? seq_eye_center[u] : '0;
           found_d[u]     = seq_eye_unit_en[u];
           run_lock_d[u]  = 1'b0;
+          left_flat_d[u] = 1'b0;
         end
 
         EOP_PASS: begin
@@ -278,8 +285,9 @@ module mrw_eye_units
         // the left edge always ends at 0 or above.
         EOP_LEFT_START: begin
           if (hit[u]) begin
-            unit_we[u]   = 1'b1;
-            best_lo_d[u] = narrow(increment(work_q[u]));
+            unit_we[u]     = 1'b1;
+            best_lo_d[u]   = narrow(increment(work_q[u]));
+            left_flat_d[u] = ctrl_unit_first_run;
           end
         end
 
@@ -291,9 +299,12 @@ module mrw_eye_units
         end
 
         EOP_LEFT_EDGE: begin
-          if (hit[u] && low_side && !vote_q[u]) begin
-            unit_we[u]   = 1'b1;
-            best_lo_d[u] = increment_edge(best_lo_q[u]);
+          if (hit[u] && !vote_q[u]) begin
+            unit_we[u]     = 1'b1;
+            left_flat_d[u] = 1'b0;
+            if (low_side) begin
+              best_lo_d[u] = increment_edge(best_lo_q[u]);
+            end
           end
         end
 
@@ -302,6 +313,11 @@ module mrw_eye_units
             unit_we[u]   = 1'b1;
             best_hi_d[u] = increment_edge(best_hi_q[u]);
           end
+        end
+
+        EOP_HALVE: begin
+          unit_we[u] = 1'b1;
+          found_d[u] = found_q[u] && !left_flat_q[u];
         end
 
         default: begin
@@ -319,6 +335,7 @@ module mrw_eye_units
       best_hi_q   <= '0;
       found_q     <= '0;
       run_lock_q  <= '0;
+      left_flat_q <= '0;
     end else begin
       for (int u = 0; u < NUM_UNITS; u++) begin
         if (unit_we[u]) begin
@@ -329,6 +346,7 @@ module mrw_eye_units
           best_hi_q[u]   <= best_hi_d[u];
           found_q[u]     <= found_d[u];
           run_lock_q[u]  <= run_lock_d[u];
+          left_flat_q[u] <= left_flat_d[u];
         end
       end
     end
@@ -337,9 +355,10 @@ module mrw_eye_units
   // ---------------------------------------------------------------------
   // FINE POSITIONS, SPLIT POINT AND CENTRE
   // ---------------------------------------------------------------------
-  // Scan start is (edge - D) + 1 with D = S on the left and F on the right,
-  // in split form: SUB takes the fields apart, BORROW adds T back to a
-  // negative tap, START adds 1. A negative ui marks a position below 0.
+  // Scan start is (edge - D) + 1 with D = S + F on the left and F on the
+  // right, in split form: SUB takes the fields apart, BORROW adds T back to
+  // a negative tap, START adds 1. The left scan runs SUB and BORROW twice,
+  // for F and then S. A negative ui marks a position below 0.
   // Split point and centre: SUM adds the fields, CARRY folds the tap, and
   // {ui >> 1, (tap + (ui[0] ? T : 0)) >> 1} stays below T. The centre
   // register holds the split point of the units found in the pass until
@@ -414,7 +433,7 @@ module mrw_eye_units
 
         EOP_HALVE: begin
           center_we[u] = 1'b1;
-          center_d[u]  = found_q[u] ? half : '0;
+          center_d[u]  = (found_q[u] && !left_flat_q[u]) ? half : '0;
         end
 
         default: begin
@@ -473,6 +492,7 @@ module mrw_eye_units
     best_hi_q,
     found_q,
     run_lock_q,
+    left_flat_q,
     work_q,
     center_q
   };
