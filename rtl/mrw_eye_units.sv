@@ -201,7 +201,7 @@ module mrw_eye_units
   // found flags, so a unit found in an earlier pass is never touched again:
   // its votes are 0 and its best length stays 0.
   // A first-run unit that passes every probe of its left scan has shown no
-  // transition. It stays found until HALVE, so it takes no rescan pass, and
+  // transition, even when part of the scan lies below 0. It stays found until HALVE, so it takes no rescan pass, and
   // is then dropped with its centre and edges.
   always_comb begin
     run_len_d   = run_len_q;
@@ -298,10 +298,14 @@ module mrw_eye_units
           end
         end
 
+        // A position below 0 is outside the probe mask. It counts as a fail
+        // for the edge but was never probed, so it keeps the flat flag.
         EOP_LEFT_EDGE: begin
           if (hit[u] && !vote_q[u]) begin
-            unit_we[u]     = 1'b1;
-            left_flat_d[u] = 1'b0;
+            unit_we[u] = 1'b1;
+            if (probe_mask_q[u]) begin
+              left_flat_d[u] = 1'b0;
+            end
             if (low_side) begin
               best_lo_d[u] = increment_edge(best_lo_q[u]);
             end
