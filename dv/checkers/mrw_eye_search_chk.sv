@@ -25,6 +25,7 @@ module mrw_eye_search_chk
     input delay_t  [NUM_UNITS-1:0] eye_seq_probe_pos,
     input logic                    seq_eye_probe_ack,
     input logic                    seq_eye_pass_valid,
+    input logic    [NUM_UNITS-1:0] seq_eye_pass,
     input logic                    eye_seq_done,
     input logic    [NUM_UNITS-1:0] eye_seq_found,
     input delay_t  [NUM_UNITS-1:0] eye_seq_center,
@@ -76,6 +77,7 @@ module mrw_eye_search_chk
   int                   min_run_q;
   logic [          9:0] pass_step_q;
   logic [NUM_UNITS-1:0] found_before_q;  // found in earlier passes
+  logic [NUM_UNITS-1:0] found_search_q;  // found before the drop at the end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,7 +204,7 @@ module mrw_eye_search_chk
   a_rescan_complete :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
       eye_seq_done && rescan_q && !recenter_q && !no_points_q && pass_step_q >= 10'd2 |->
-      eye_seq_found == unit_en_q);
+      found_search_q == unit_en_q);
 
   // A re-centre search has no coarse probe and finds every enabled unit
   a_recenter_no_coarse :
@@ -225,6 +227,68 @@ module mrw_eye_search_chk
   a_found_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
       eye_seq_done |-> (eye_seq_found & ~unit_en_q) == '0);
+
+  // ---------------------------------------------------------------------
+  // LEFT SCANS WITHOUT A FAIL
+  // ---------------------------------------------------------------------
+  // The checker takes its own majority vote of every left probe that was
+  // offered. A position below 0 is not probed and does not count here. In a
+  // first-run search a unit whose left probes all passed must leave the found
+  // set at the end, and no other unit may.
+  logic [NUM_UNITS-1:0]      vote_mask_q;
+  logic [NUM_UNITS-1:0][3:0] vote_count_q;
+  logic [NUM_UNITS-1:0]      left_clean_q;  // every left probe of the pass passed
+  logic [NUM_UNITS-1:0]      this_pass;
+
+  assign this_pass = eye_seq_found & ~found_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_mask_q    <= '0;
+      vote_count_q   <= '0;
+      left_clean_q   <= '0;
+      found_search_q <= '0;
+    end else if (restart) begin
+      vote_mask_q    <= '0;
+      vote_count_q   <= '0;
+      left_clean_q   <= '0;
+      found_search_q <= '0;
+    end else begin
+      if (eye_seq_probe_valid && seq_eye_probe_ack) begin
+        vote_mask_q  <= eye_seq_probe_mask;
+        vote_count_q <= '0;
+      end else if (seq_eye_pass_valid && acked_q) begin
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          if (seq_eye_pass[u] && vote_mask_q[u]) begin
+            vote_count_q[u] <= vote_count_q[u] + 4'd1;
+          end
+        end
+      end else if (ctrl_unit_op == EOP_LEFT_EDGE || ctrl_unit_op == EOP_RIGHT_EDGE ||
+                   ctrl_unit_op == EOP_COARSE_RUN) begin
+        vote_mask_q  <= '0;
+        vote_count_q <= '0;
+      end
+
+      if (ctrl_unit_op == EOP_LEFT_START) begin
+        left_clean_q <= (left_clean_q & ~this_pass) | this_pass;
+      end else if (ctrl_unit_op == EOP_LEFT_EDGE) begin
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          if (this_pass[u] && vote_mask_q[u] && vote_count_q[u] <= {2'b00, passes_q[2:1]}) begin
+            left_clean_q[u] <= 1'b0;
+          end
+        end
+      end
+
+      if (ctrl_unit_op == EOP_HALVE) begin
+        found_search_q <= eye_seq_found;
+      end
+    end
+  end
+
+  a_clean_left_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      eye_seq_done |->
+      eye_seq_found == (found_search_q & ~(first_run_q ? left_clean_q : '0)));
 
   // ---------------------------------------------------------------------
   // EDGES AND CENTRE AGAINST THE CHOSEN RUN OF THE FINDING PASS
@@ -285,12 +349,12 @@ module mrw_eye_search_chk
     a_left_in_scan :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
-        left >= run_lo - step + 1 && left <= left_limit + 1);
+        left >= run_lo - step - min_run_q + 1 && left <= left_limit + 1);
 
     a_right_in_scan :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
-        right <= run_hi + step - 1 && right >= right_limit - 1);
+        right <= run_hi + step + min_run_q - 1 && right >= right_limit - 1);
 
     a_edge_taps :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -340,6 +404,7 @@ bind mrw_eye_search mrw_eye_search_chk #(
     .eye_seq_probe_pos    (eye_seq_probe_pos),
     .seq_eye_probe_ack    (seq_eye_probe_ack),
     .seq_eye_pass_valid   (seq_eye_pass_valid),
+    .seq_eye_pass         (seq_eye_pass),
     .eye_seq_done         (eye_seq_done),
     .eye_seq_found        (eye_seq_found),
     .eye_seq_center       (eye_seq_center),
