@@ -8,6 +8,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 LINE_RE = re.compile(r"^centring: channel seed (\d+)\s+(hit|miss)\s+worst ([0-9.]+) taps(?: at (.*))?$")
+JOB_RE = re.compile(r"^set point 0: job of (\d+) DFI cycles")
 TARGET = 0.95
 WITHIN = 2.0
 
@@ -34,15 +35,19 @@ def read_c_files(path):
 def parse_log(log_path):
     channels = []
     passed = False
+    cycles = None
     with open(log_path, encoding="utf-8", errors="replace") as handle:
         for line in handle:
             line = line.rstrip("\n")
             match = LINE_RE.match(line)
             if match:
                 channels.append((int(match.group(1)), float(match.group(3)), match.group(4) or ""))
+            match = JOB_RE.match(line)
+            if match:
+                cycles = int(match.group(1))
             if line.strip() == "TEST PASSED":
                 passed = True
-    return channels, passed
+    return channels, passed, cycles
 
 
 def run_one(index, args, c_files):
@@ -51,9 +56,9 @@ def run_one(index, args, c_files):
     log_path = os.path.join(args.out, f"train_centring_{seed}.log")
     # A finished, passing run of an earlier call is taken as it is
     if args.reuse and os.path.isfile(log_path):
-        channels, passed = parse_log(log_path)
+        channels, passed, cycles = parse_log(log_path)
         if passed and len(channels) == args.channels_per_run:
-            return seed, log_path, channels, ""
+            return seed, log_path, channels, cycles, ""
     command = ["make", "--no-print-directory", "-f", "tools/flow.mk", "sim-run",
                f"RTL_F={args.rtl_f}", f"TB_DIR={args.tb_dir}", f"C_FILES={' '.join(c_files)}",
                "TB=mrw_tb", "NAME=train_centring", f"SEED={seed}", "RANDINIT=", "PARAMS=",
@@ -68,7 +73,7 @@ def run_one(index, args, c_files):
             rc = result.returncode
         except subprocess.TimeoutExpired:
             rc = None
-    channels, passed = parse_log(log_path)
+    channels, passed, cycles = parse_log(log_path)
     if rc is None:
         problem = "wall-clock limit reached"
     elif rc != 0:
@@ -79,7 +84,7 @@ def run_one(index, args, c_files):
         problem = f"{len(channels)} centring lines, expected {args.channels_per_run}"
     else:
         problem = ""
-    return seed, log_path, channels, problem
+    return seed, log_path, channels, cycles, problem
 
 
 def main():
@@ -114,7 +119,10 @@ def main():
     hits = 0
     misses = []
     broken = []
-    for seed, log_path, channels, problem in results:
+    job_cycles = []
+    for seed, log_path, channels, cycles, problem in results:
+        if cycles is not None:
+            job_cycles.append(cycles)
         if problem:
             broken.append((seed, log_path, problem))
         for channel_seed, worst, where in channels:
@@ -128,6 +136,14 @@ def main():
     lines = [f"centering: {hits} of {total} channels within {WITHIN:.0f} taps "
              f"({100.0 * hits / total if total else 0.0:.1f}%), target {100 * TARGET:.0f}% "
              f"of {expected}"]
+    # Training time of each run, from the rise of dfi_init_start to dfi_init_complete
+    if job_cycles:
+        job_cycles.sort()
+        count = len(job_cycles)
+        middle = count // 2
+        median = job_cycles[middle] if count % 2 else (job_cycles[middle - 1] + job_cycles[middle]) / 2
+        lines.append(f"training time: {job_cycles[0]} to {job_cycles[-1]} DFI cycles, median "
+                     f"{median:.0f}, over {count} runs")
     for channel_seed, worst, where, seed in sorted(misses):
         lines.append(f"miss: channel seed {channel_seed} (run seed {seed}), worst {worst:.1f} taps at {where}")
     for seed, log_path, problem in broken:
