@@ -79,7 +79,7 @@ static void choose_runs(mrw_eye_t *eye)
     }
 }
 
-/* Left edge a_L + 1 - n_L, with n_L the passes at scan positions up to a_L = min(c_k1 + F - 1, m) */
+/* Left edge a_L + 1 - n_L, passes counted up to a_L = min(c_k1 + F - 1, m) */
 static void find_left_edges(mrw_eye_t *eye)
 {
     int scan_len = phase_length(eye, EYE_LEFT);
@@ -100,7 +100,7 @@ static void find_left_edges(mrw_eye_t *eye)
     }
 }
 
-/* Right edge a_R + n_R - 1, with n_R the passes at scan positions from a_R = max(c_k2 - F + 1, m + 1) */
+/* Right edge a_R + n_R - 1, passes counted from a_R = max(c_k2 - F + 1, m + 1) */
 static void find_right_edges(mrw_eye_t *eye)
 {
     int scan_len = phase_length(eye, EYE_RIGHT);
