@@ -200,7 +200,7 @@ static int run_search(int taps, int passes, pass_fn fn, int *center)
             int pass = 0;
             int u;
             for (u = 0; u < 32; u++)
-                if (fn(u, linear(pos[u], taps), command))
+                if (((mask >> u) & 1) && fn(u, linear(pos[u], taps), command))
                     pass |= (int)(1u << u);
             mrw_model_eye_command(pass);
         }
@@ -258,79 +258,80 @@ static void test_eye(void)
     /*
      * Case A, T 64, R0 0, S 8, N 8, F 4, P 1.
      * Coarse 0..56 passes at 24, 32, 40 (k 3 to 5), unit 1 has no run. m = 32.
-     * Left scan 17..27 (11 probes), a_L = min(27, 32) = 27, 20..27 pass: left 28 - 8 = 20.
-     * Right scan 37..47, a_R = max(37, 33) = 37, 37..45 pass: right 37 + 9 - 1 = 45.
-     * Centre floor(65 / 2) = 32, word 0x0020. 8 + 11 + 11 = 30 probes.
+     * Left scan 13..27 (S + 2F - 1 = 15 probes), a_L = min(27, 32) = 27, 20..27 pass:
+     * left 28 - 8 = 20. Right scan 37..51, a_R = max(37, 33) = 37, 37..45 pass:
+     * right 37 + 9 - 1 = 45. Centre floor(65 / 2) = 32, word 0x0020. 8 + 15 + 15 probes.
      */
     mrw_model_eye_begin(2, 0x3, 0x0000, 8, 8, 4, 1);
     found = run_search(64, 1, pass_case_a, center);
     expect_int("A found", found, 0x1);
     expect_int("A centre", center[0], 0x0020);
-    expect_int("A probes", probe_count, 30);
+    expect_int("A probes", probe_count, 38);
     for (i = 0; i < 8; i++) {
         expect_int("A coarse mask", probes[i].mask, 0x3);
         expect_int("A coarse uniform", probes[i].uniform, 1);
         expect_int("A coarse position", probes[i].pos0, 8 * i);
     }
-    for (i = 0; i < 11; i++) {
+    for (i = 0; i < 15; i++) {
         expect_int("A left mask", probes[8 + i].mask, 0x1);
         expect_int("A left uniform", probes[8 + i].uniform, 0);
-        expect_int("A left position", probes[8 + i].pos0, 17 + i);
-        expect_int("A right position", probes[19 + i].pos0, 37 + i);
+        expect_int("A left position", probes[8 + i].pos0, 13 + i);
+        expect_int("A right position", probes[23 + i].pos0, 37 + i);
     }
 
     /*
      * Case B, T 64, R0 word 0x0130 = 112, S 16, N 6, F 20, P 3, command 1 of 3 inverted.
      * Coarse 112..192 passes at 128, 144, 160, a run of 3 against ceil(20 / 16) = 2, m 144.
-     * Left scan 113..147, a_L = 144, 125..144 pass (20): left 145 - 20 = 125.
-     * Right scan 141..175, a_R = 145, 145..170 pass (26): right 145 + 26 - 1 = 170.
-     * Centre floor(295 / 2) = 147 = 2 UI + 19 taps, word 0x0213. 6 + 35 + 35 probes.
+     * Left scan 93..147, a_L = 144, 125..144 pass (20): left 145 - 20 = 125.
+     * Right scan 141..195, a_R = 145, 145..170 pass (26): right 145 + 26 - 1 = 170.
+     * Centre floor(295 / 2) = 147 = 2 UI + 19 taps, word 0x0213. 6 + 55 + 55 probes.
      */
     mrw_model_eye_begin(16, 0x1, 0x0130, 16, 6, 20, 3);
     found = run_search(64, 3, pass_case_b, center);
     expect_int("B found", found, 0x1);
     expect_int("B centre", center[0], 0x0213);
-    expect_int("B probes", probe_count, 76);
-    expect_int("B first left", probes[6].pos0, 113);
-    expect_int("B first right", probes[41].pos0, 141);
+    expect_int("B probes", probe_count, 116);
+    expect_int("B first left", probes[6].pos0, 93);
+    expect_int("B first right", probes[61].pos0, 141);
 
     /*
      * Case C, T 64, R0 0, S 4, N 10, F 8, P 1, so a run needs 2 points.
      * Coarse passes k 1, 2 (4, 8), 5 (20), 7, 8 (28, 32). Runs of 2 tie, the lower wins,
-     * m = 6. Both scans cover 1..11. Left counts 1..6 (a_L = 6), 3..6 pass: left 7 - 4 = 3.
-     * Right counts 7..11 (a_R = 7), 7..10 pass: right 7 + 4 - 1 = 10. Centre 6.
+     * m = 6. The left scan -7..11 is probed at 0..11 and counts 0..6 (a_L = 6), 3..6 pass:
+     * left 7 - 4 = 3. The right scan 1..19 counts 7..19 (a_R = 7), 7..10 pass and 20 lies
+     * outside it: right 7 + 4 - 1 = 10. Centre 6. 10 + 12 + 19 probes.
      */
     mrw_model_eye_begin(1, 0x1, 0x0000, 4, 10, 8, 1);
     found = run_search(64, 1, pass_case_c, center);
     expect_int("C found", found, 0x1);
     expect_int("C centre", center[0], 0x0006);
-    expect_int("C probes", probe_count, 10 + 11 + 11);
+    expect_int("C probes", probe_count, 10 + 12 + 19);
 
     /*
      * Case D, T 64, R0 0, S 8, N 8, F 2, P 1.
-     * Unit 0: coarse passes k 0, 1, so k1 = 0, m = 4 and the left scan is -7..1. Its
+     * Unit 0: coarse passes k 0, 1, so k1 = 0, m = 4 and the left scan is -9..1. Its
      * positions below 0 are left out of the mask. a_L = 1, 0 and 1 pass: left 0. Right scan
-     * 7..15, a_R = 7, 7..12 pass: right 12, centre 6.
-     * Unit 1: coarse passes 32..56 (k 4 to 7), m = 44. Left scan 25..33, 30..33 pass: left
-     * 34 - 4 = 30. Right scan 55..63, 55..60 pass: right 60, centre 45.
-     * Every left probe holds unit 1, so all 9 are issued, the first 7 with mask 0x2.
+     * 7..17, a_R = 7, 7..12 pass: right 12, centre 6.
+     * Unit 1: coarse passes 32..56 (k 4 to 7), m = 44. Left scan 23..33, 30..33 pass: left
+     * 34 - 4 = 30. Right scan 55..65, 55..60 pass: right 60, centre 45.
+     * Every left probe holds unit 1, so all 11 are issued, the first 9 with mask 0x2.
      */
     mrw_model_eye_begin(2, 0x3, 0x0000, 8, 8, 2, 1);
     found = run_search(64, 1, pass_case_d, center);
     expect_int("D found", found, 0x3);
     expect_int("D centre 0", center[0], 6);
     expect_int("D centre 1", center[1], 45);
-    expect_int("D probes", probe_count, 8 + 9 + 9);
+    expect_int("D probes", probe_count, 8 + 11 + 11);
     expect_int("D left probe 0 mask", probes[8].mask, 0x2);
-    expect_int("D left probe 6 mask", probes[14].mask, 0x2);
-    expect_int("D left probe 7 mask", probes[15].mask, 0x3);
+    expect_int("D left probe 8 mask", probes[16].mask, 0x2);
+    expect_int("D left probe 9 mask", probes[17].mask, 0x3);
 
-    /* Case D with unit 0 alone: the 7 probes below 0 are not issued, 8 + 2 + 9 */
+    /* Case D with unit 0 alone: the 9 probes below 0 are not issued, 8 + 2 + 11 */
     mrw_model_eye_begin(2, 0x1, 0x0000, 8, 8, 2, 1);
     found = run_search(64, 1, pass_case_d, center);
     expect_int("D0 found", found, 0x1);
     expect_int("D0 centre", center[0], 6);
-    expect_int("D0 probes", probe_count, 8 + 2 + 9);
+    expect_int("D0 probes", probe_count, 8 + 2 + 11);
     expect_int("D0 first left", probes[8].pos0, 0);
 
     /* Case E: no passes, only the 3 coarse probes, nothing found */
@@ -342,8 +343,8 @@ static void test_eye(void)
     /*
      * Case G, T 100: R0 word 0x0150 = 1 UI + 80 taps = 180, S 100, N 4, F 1.
      * Unit 0 passes 250 to 330: coarse 180, 280, 380, 480 passes only 280 (k 1), m = 280.
-     * Left scan 181..280 counts up to 280, 250..280 pass: left 281 - 31 = 250. Right scan
-     * 280..379 counts from 281, 281..330 pass: right 281 + 50 - 1 = 330.
+     * Left scan 180..280 counts up to 280, 250..280 pass: left 281 - 31 = 250. Right scan
+     * 280..380 counts from 281, 281..330 pass: right 281 + 50 - 1 = 330.
      * Centre 290 = 2 UI + 90 taps, word 0x025A.
      */
     mrw_model_build(2, 2, 100, 4);
@@ -363,7 +364,7 @@ static void test_eye(void)
         found = mrw_model_eye_result(center);
         expect_int("G found", found, 1);
         expect_int("G centre", center[0], 0x025A);
-        expect_int("G probes", probes_seen, 4 + 100 + 100);
+        expect_int("G probes", probes_seen, 4 + 101 + 101);
     }
 }
 
@@ -401,9 +402,9 @@ static void test_rescan(void)
 
     /*
      * Narrow eye 13..18, S 8, F 2, N 8. A run needs max(1, ceil(2 / 8)) = 1 point, and
-     * coarse point 16 passes, so the first pass finds it with m = 16. Left scan 9..17
-     * counts 9..16, 13..16 pass: left 17 - 4 = 13. Right scan 15..23 counts 17..23, 17 and
-     * 18 pass: right 17 + 2 - 1 = 18, centre 15. 8 + 9 + 9 probes.
+     * coarse point 16 passes, so the first pass finds it with m = 16. Left scan 7..17
+     * counts 7..16, 13..16 pass: left 17 - 4 = 13. Right scan 15..25 counts 17..25, 17 and
+     * 18 pass: right 17 + 2 - 1 = 18, centre 15. 8 + 11 + 11 probes.
      */
     set_window(0, 13, 18);
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 2, 1, 1);
@@ -411,14 +412,14 @@ static void test_rescan(void)
     expect_int("narrow 13 found", found, 1);
     expect_int("narrow 13 centre", center[0], 15);
     expect_int("narrow 13 pass", mrw_model_eye_pass_index(), 0);
-    expect_int("narrow 13 probes", probe_count, 26);
+    expect_int("narrow 13 probes", probe_count, 30);
 
     /*
      * Narrow eye 17..22 lies between coarse points 16 and 24, so nothing passes in the
      * first pass. The rescan has S' 4 and N' 15 (0..56), where only 20 passes, m = 20. Left
-     * scan 17..21 (S' + F - 1 = 5 points) counts 17..20: left 17. Right scan 19..23 counts
-     * 21..23, 21 and 22 pass: right 22, centre 19.
-     * 8 + 15 + 5 + 5 probes.
+     * scan 15..21 (S' + 2F - 1 = 7 points) counts 15..20, 17..20 pass: left 17. Right scan
+     * 19..25 counts 21..25, 21 and 22 pass: right 22, centre 19.
+     * 8 + 15 + 7 + 7 probes.
      */
     set_window(0, 17, 22);
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 2, 1, 1);
@@ -426,11 +427,11 @@ static void test_rescan(void)
     expect_int("narrow 17 found", found, 1);
     expect_int("narrow 17 centre", center[0], 19);
     expect_int("narrow 17 pass", mrw_model_eye_pass_index(), 1);
-    expect_int("narrow 17 probes", probe_count, 33);
+    expect_int("narrow 17 probes", probe_count, 37);
     expect_int("narrow 17 rescan first", probes[8].pos0, 0);
     expect_int("narrow 17 rescan last", probes[22].pos0, 56);
-    expect_int("narrow 17 left first", probes[23].pos0, 17);
-    expect_int("narrow 17 right first", probes[28].pos0, 19);
+    expect_int("narrow 17 left first", probes[23].pos0, 15);
+    expect_int("narrow 17 right first", probes[30].pos0, 19);
     mrw_model_eye_edges(left, right);
     expect_int("narrow 17 left", left[0], 17);
     expect_int("narrow 17 right", right[0], 22);
@@ -455,10 +456,10 @@ static void test_rescan(void)
     mrw_model_eye_edges(left, right);
     expect_int("two left 0", left[0], 20);
     expect_int("two right 0", right[0], 45);
-    /* pass 0: coarse 8, left 9 (k1 = 3, 17..25), right 9 (39..47) */
-    expect_int("two rescan mask", probes[26].mask, 0x2);
-    expect_int("two rescan uniform", probes[26].uniform, 1);
-    expect_int("two probes", probe_count, 26 + 25);
+    /* pass 0: coarse 8, left 11 (k1 = 3, 15..25), right 11 (39..49); rescan 15 + 7 + 7 */
+    expect_int("two rescan mask", probes[30].mask, 0x2);
+    expect_int("two rescan uniform", probes[30].uniform, 1);
+    expect_int("two probes", probe_count, 30 + 29);
 
     /*
      * S 4, F 9, eye 10..17 (8 taps). Pass 0 needs 3 points and sees 12, 16. Pass 1 (S 2,
@@ -475,10 +476,10 @@ static void test_rescan(void)
     /*
      * Re-centre at T 64, S 64, F 2, units 0 and 1 around 0x0404 (260) and 0x0010 (16).
      * m is the anchor, so the left scan counts up to it and the right scan from one above.
-     * Unit 0 passes 230..290: left scan 197..261, 230..260 pass: left 261 - 31 = 230. Right
-     * scan 259..323, 261..290 pass: right 261 + 30 - 1 = 290, centre 260. Unit 1 passes
-     * 0..40: left scan -47..17, probed from 0, 0..16 pass: left 17 - 17 = 0. Right scan
-     * 15..79, 17..40 pass: right 40, centre 20. 65 + 65 probes; the first 47 hold unit 0
+     * Unit 0 passes 230..290: left scan 195..261, 230..260 pass: left 261 - 31 = 230. Right
+     * scan 259..325, 261..290 pass: right 261 + 30 - 1 = 290, centre 260. Unit 1 passes
+     * 0..40: left scan -49..17, probed from 0, 0..16 pass: left 17 - 17 = 0. Right scan
+     * 15..81, 17..40 pass: right 40, centre 20. 67 + 67 probes; the first 49 hold unit 0
      * alone.
      */
     {
@@ -492,10 +493,11 @@ static void test_rescan(void)
         expect_int("recentre found", found, 0x3);
         expect_int("recentre centre 0", center[0], 0x0404);
         expect_int("recentre centre 1", center[1], 20);
-        expect_int("recentre probes", probe_count, 130);
+        expect_int("recentre probes", probe_count, 134);
         expect_int("recentre first mask", probes[0].mask, 0x1);
         expect_int("recentre first uniform", probes[0].uniform, 0);
-        expect_int("recentre mask at 0", probes[47].mask, 0x3);
+        expect_int("recentre mask before 0", probes[48].mask, 0x1);
+        expect_int("recentre mask at 0", probes[49].mask, 0x3);
         mrw_model_eye_edges(left, right);
         expect_int("recentre left 1", left[1], 0);
         expect_int("recentre right 0", right[0], 0x0422);
@@ -509,8 +511,8 @@ static void test_rescan(void)
 
     /*
      * T 100, eye 180..230 straddles the UI boundary at 200. S 8, N 32, F 4: coarse passes
-     * 184..224, m = 204. Left scan 177..187, 180..187 pass: left 188 - 8 = 180. Right scan
-     * 221..231, 221..230 pass: right 221 + 10 - 1 = 230.
+     * 184..224, m = 204. Left scan 173..187, 180..187 pass: left 188 - 8 = 180. Right scan
+     * 221..235, 221..230 pass: right 221 + 10 - 1 = 230.
      * Centre 205 = 2 UI + 5 taps, edges 1 UI + 80 and 2 UI + 30.
      */
     mrw_model_build(2, 2, 100, 4);
@@ -570,9 +572,9 @@ static void test_counted(void)
     /*
      * Eye 10..12, narrower than S 8 and than F 4. Coarse 0..56 misses it. The rescan
      * (S' 4, N' 15) passes at 12 only, and a run needs ceil(4 / 4) = 1 point, so m = 12.
-     * Left scan 9..15 counts 9..12, 10..12 pass: left 13 - 3 = 10. Right scan 9..15
-     * counts 13..15, none pass: right 13 + 0 - 1 = 12. Width 3, centre 11.
-     * 8 + 15 + 7 + 7 probes.
+     * Left scan 5..15 counts 5..12, 10..12 pass: left 13 - 3 = 10. Right scan 9..19
+     * counts 13..19, none pass: right 13 + 0 - 1 = 12. Width 3, centre 11.
+     * 8 + 15 + 11 + 11 probes.
      */
     set_window(0, 10, 12);
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 4, 1, 1);
@@ -580,40 +582,40 @@ static void test_counted(void)
     expect_int("below step found", found, 1);
     expect_int("below step pass", mrw_model_eye_pass_index(), 1);
     expect_int("below step centre", center[0], 11);
-    expect_int("below step probes", probe_count, 37);
-    expect_int("below step left first", probes[23].pos0, 9);
+    expect_int("below step probes", probe_count, 45);
+    expect_int("below step left first", probes[23].pos0, 5);
     mrw_model_eye_edges(left, right);
     expect_int("below step left", left[0], 10);
     expect_int("below step right", right[0], 12);
 
     /*
      * Eye 61..66 across the UI boundary at 64, S 8, F 4, N 16: coarse passes at 64 only,
-     * m = 64. Left scan 57..67 counts up to 64, 61..64 pass: left 65 - 4 = 61 (0x003D).
-     * Right scan 61..71 counts from 65, 65 and 66 pass: right 66 (1 UI + 2, 0x0102).
-     * Centre floor(127 / 2) = 63 (0x003F). 16 + 11 + 11 probes.
+     * m = 64. Left scan 53..67 counts up to 64, 61..64 pass: left 65 - 4 = 61 (0x003D).
+     * Right scan 61..75 counts from 65, 65 and 66 pass: right 66 (1 UI + 2, 0x0102).
+     * Centre floor(127 / 2) = 63 (0x003F). 16 + 15 + 15 probes.
      */
     set_window(0, 61, 66);
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 16, 4, 1, 1);
     found = run_search(64, 1, pass_windows, center);
     expect_int("boundary found", found, 1);
     expect_int("boundary centre", center[0], 0x003F);
-    expect_int("boundary probes", probe_count, 38);
+    expect_int("boundary probes", probe_count, 46);
     mrw_model_eye_edges(left, right);
     expect_int("boundary left", left[0], 0x003D);
     expect_int("boundary right", right[0], 0x0102);
 
     /*
      * Eye 0..5 with R0 0, S 8, F 4, N 8: coarse passes at 0 only, so k1 = k2 = 0 and m = 0.
-     * Left scan -7..3 is probed at 0..3 and counts only 0, which passes: left 1 - 1 = 0.
-     * Right scan -3..7 is probed at 0..7 and counts 1..7, 1..5 pass: right 1 + 5 - 1 = 5.
-     * Centre 2. 8 + 4 + 8 probes, position 0 in both scans.
+     * Left scan -11..3 is probed at 0..3 and counts only 0, which passes: left 1 - 1 = 0.
+     * Right scan -3..11 is probed at 0..11 and counts 1..11, 1..5 pass: right 1 + 5 - 1 = 5.
+     * Centre 2. 8 + 4 + 12 probes, position 0 in both scans.
      */
     set_window(0, 0, 5);
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 4, 1, 1);
     found = run_search(64, 1, pass_windows, center);
     expect_int("clipped found", found, 1);
     expect_int("clipped centre", center[0], 2);
-    expect_int("clipped probes", probe_count, 20);
+    expect_int("clipped probes", probe_count, 24);
     expect_int("clipped left first", probes[8].pos0, 0);
     expect_int("clipped right first", probes[12].pos0, 0);
     mrw_model_eye_edges(left, right);
@@ -622,15 +624,15 @@ static void test_counted(void)
 
     /*
      * Noisy votes, P 3, S 8, F 4, N 8, eye 20..45 (pass_noisy_ends). Coarse passes 24, 32,
-     * 40, m = 32. Left scan 17..27: 17 passes by chance and 27 fails by chance, so n_L is
-     * 8 (17, 20..26) and the left edge stays 28 - 8 = 20. Right scan 37..47: 37..45 and
+     * 40, m = 32. Left scan 13..27: 17 passes by chance and 27 fails by chance, so n_L is
+     * 8 (17, 20..26) and the left edge stays 28 - 8 = 20. Right scan 37..51: 37..45 and
      * 47 pass, n_R = 10, right 37 + 10 - 1 = 46. Centre floor(66 / 2) = 33.
      */
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 4, 3, 1);
     found = run_search(64, 3, pass_noisy_ends, center);
     expect_int("noisy found", found, 1);
     expect_int("noisy centre", center[0], 33);
-    expect_int("noisy probes", probe_count, 30);
+    expect_int("noisy probes", probe_count, 38);
     mrw_model_eye_edges(left, right);
     expect_int("noisy left", left[0], 20);
     expect_int("noisy right", right[0], 46);
@@ -638,14 +640,14 @@ static void test_counted(void)
     /*
      * Four units, S 8, F 2, N 8 with rescans. Unit 0 passes 20..45, unit 1 30..50, unit 2
      * nowhere, unit 3 10..30.
-     * Unit 0: c 24..40, m 32, left scan 17..25 (20..25 pass, left 20), right scan 39..47
+     * Unit 0: c 24..40, m 32, left scan 15..25 (20..25 pass, left 20), right scan 39..49
      * (39..45, right 45), centre 32.
-     * Unit 1: c 32..48, m 40, left scan 25..33 (30..33, left 30), right scan 47..55
+     * Unit 1: c 32..48, m 40, left scan 23..33 (30..33, left 30), right scan 47..57
      * (47..50, right 50), centre 40.
-     * Unit 3: c 16..24, m 20, left scan 9..17 (10..17, left 10), right scan 23..31
+     * Unit 3: c 16..24, m 20, left scan 7..17 (10..17, left 10), right scan 23..33
      * (23..30, right 30), centre 20.
      * Unit 2 alone goes on to rescans at S 4, 2 and 1 (N 15, 29, 57), all coarse probes
-     * of unit 2 alone, and is not found. 8 + 9 + 9 + 15 + 29 + 57 probes.
+     * of unit 2 alone, and is not found. 8 + 11 + 11 + 15 + 29 + 57 probes.
      */
     set_window(0, 20, 45);
     set_window(1, 30, 50);
@@ -657,11 +659,11 @@ static void test_counted(void)
     expect_int("no eye centre 1", center[1], 40);
     expect_int("no eye centre 3", center[3], 20);
     expect_int("no eye pass", mrw_model_eye_pass_index(), 3);
-    expect_int("no eye probes", probe_count, 127);
+    expect_int("no eye probes", probe_count, 131);
     expect_int("no eye left mask", probes[8].mask, 0xB);
-    expect_int("no eye left unit 0", probes[8].pos0, 17);
-    expect_int("no eye rescan mask", probes[26].mask, 0x4);
-    expect_int("no eye rescan uniform", probes[26].uniform, 1);
+    expect_int("no eye left unit 0", probes[8].pos0, 15);
+    expect_int("no eye rescan mask", probes[30].mask, 0x4);
+    expect_int("no eye rescan uniform", probes[30].uniform, 1);
     mrw_model_eye_edges(left, right);
     expect_int("no eye left 1", left[1], 30);
     expect_int("no eye right 1", right[1], 50);
@@ -673,16 +675,16 @@ static void test_counted(void)
     /*
      * WL, S 16, F 4, N 16 (0..240), feedback high at 0..55 and 120..183 (pass_periodic).
      * Coarse passes k 0..3 and k 8..11, two runs of 4 points. The WL rule takes the lowest
-     * run at k 1 or above: k1 = 8 (128), k2 = 11 (176), m = 152. Left scan 113..131
-     * counts all of it, 120..131 pass: left 132 - 12 = 120 (1 UI + 56, 0x0138). Right scan
-     * 173..191 counts all of it, 173..183 pass: right 183 (0x0237). Centre 151 (0x0217).
-     * 16 + 19 + 19 probes.
+     * run at k 1 or above: k1 = 8 (128), k2 = 11 (176), m = 152. Left scan 109..131
+     * counts all of it, 120..131 pass and 109..119 fail: left 132 - 12 = 120 (1 UI + 56,
+     * 0x0138). Right scan 173..195 counts all of it, 173..183 pass: right 183 (0x0237).
+     * Centre 151 (0x0217). 16 + 23 + 23 probes.
      */
     mrw_model_eye_begin_wl(1, 0x1, 0x0000, 16, 16, 4, 1, 1, 1);
     found = run_search(64, 1, pass_periodic, center);
     expect_int("wl found", found, 1);
-    expect_int("wl probes", probe_count, 54);
-    expect_int("wl left first", probes[16].pos0, 113);
+    expect_int("wl probes", probe_count, 62);
+    expect_int("wl left first", probes[16].pos0, 109);
     mrw_model_eye_edges(left, right);
     expect_int("wl left", left[0], 0x0138);
     expect_int("wl right", right[0], 0x0237);
@@ -690,14 +692,14 @@ static void test_counted(void)
 
     /*
      * The same feedback in any other step: the runs tie and the lower one, k1 = 0, k2 = 3
-     * (0..48), wins, m = 24. Left scan -15..3 is probed at 0..3, all pass: left 0. Right
-     * scan 45..63, 45..55 pass: right 55, centre 27. 16 + 4 + 19 probes.
+     * (0..48), wins, m = 24. Left scan -19..3 is probed at 0..3, all pass: left 0. Right
+     * scan 45..67, 45..55 pass: right 55, centre 27. 16 + 4 + 23 probes.
      */
     mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 16, 16, 4, 1, 1);
     found = run_search(64, 1, pass_periodic, center);
     expect_int("largest run found", found, 1);
     expect_int("largest run centre", center[0], 27);
-    expect_int("largest run probes", probe_count, 39);
+    expect_int("largest run probes", probe_count, 43);
     mrw_model_eye_edges(left, right);
     expect_int("largest run left", left[0], 0);
 
@@ -709,6 +711,168 @@ static void test_counted(void)
     found = run_search(64, 1, pass_periodic, center);
     expect_int("wl at R0 found", found, 0);
     expect_int("wl at R0 probes", probe_count, 8 + 15 + 29 + 57 + 113);
+}
+
+/* ------------------------------------------------------------------ */
+/* FINE SCANS PAST THE FAILING COARSE POINT                           */
+/* ------------------------------------------------------------------ */
+
+/* Left edge at 16 with a 2-tap band: 15 and 17 pass, 14 and 16 fail, 18..45 pass */
+static int pass_band_below(int unit, int position, int command)
+{
+    (void)command;
+    if (unit != 0)
+        return 0;
+    return position == 15 || position == 17 || (position >= 18 && position <= 45);
+}
+
+/* Eye 17..22 with both bands noisy: 15, 18..21 and 23 pass */
+static int pass_narrow_bands(int unit, int position, int command)
+{
+    (void)command;
+    if (unit != 0)
+        return 0;
+    return position == 15 || (position >= 18 && position <= 21) || position == 23;
+}
+
+/* Windows of pass_windows, except that the first probe of a unit at once_pos[u] fails */
+static int once_pos[32];
+static int once_armed[32];
+
+static int pass_once(int unit, int position, int command)
+{
+    if (once_armed[unit] && position == once_pos[unit]) {
+        if (command == 0)
+            once_armed[unit] = 0;
+        return 0;
+    }
+    return pass_windows(unit, position, command);
+}
+
+static void test_band(void)
+{
+    int center[32];
+    int left[32];
+    int right[32];
+    int found;
+    int i;
+
+    mrw_model_build(2, 2, 64, 4);
+    for (i = 0; i < 32; i++) {
+        set_window(i, 1, 0);
+        once_armed[i] = 0;
+    }
+
+    /*
+     * S 8, F 4, N 8, P 1 (pass_band_below). Coarse 16 lies in the band and fails, 24, 32
+     * and 40 pass: c_k1 = 24, c_k2 = 40, m = 32. Left scan 13..27 counts up to
+     * a_L = min(27, 32) = 27 and sees 15, 17 and 18..27 pass (12): left 28 - 12 = 16, the
+     * middle of the band, where a scan from c_k1 - S + 1 = 17 would give 17. Right scan
+     * 37..51 counts from 37, 37..45 pass: right 45. Centre floor(61 / 2) = 30.
+     * 8 + 15 + 15 probes.
+     */
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 4, 1, 1);
+    found = run_search(64, 1, pass_band_below, center);
+    expect_int("band found", found, 1);
+    expect_int("band probes", probe_count, 38);
+    expect_int("band left first", probes[8].pos0, 13);
+    expect_int("band left last", probes[22].pos0, 27);
+    mrw_model_eye_edges(left, right);
+    expect_int("band left", left[0], 16);
+    expect_int("band right", right[0], 45);
+    expect_int("band centre", center[0], 30);
+
+    /*
+     * Rescan with S' 4 below 2F = 8: S 8, F 4, N 8, P 1 (pass_narrow_bands). Coarse 0..56
+     * misses 15..23 except at 16 and 24, which fail. The rescan (S' 4, N' 15, one point per
+     * run) passes at 20 only, m = 20. Left scan 13..23 (S' + 2F - 1 = 11 probes) counts
+     * 13..20, 15 and 18..20 pass: left 21 - 4 = 17. Right scan 17..27 overlaps it and
+     * counts 21..27, 21 and 23 pass: right 21 + 2 - 1 = 22. Centre 19.
+     * 8 + 15 + 11 + 11 probes.
+     */
+    mrw_model_eye_begin_rescan(1, 0x1, 0x0000, 8, 8, 4, 1, 1);
+    found = run_search(64, 1, pass_narrow_bands, center);
+    expect_int("overlap found", found, 1);
+    expect_int("overlap pass", mrw_model_eye_pass_index(), 1);
+    expect_int("overlap probes", probe_count, 45);
+    expect_int("overlap left first", probes[23].pos0, 13);
+    expect_int("overlap right first", probes[34].pos0, 17);
+    expect_int("overlap right last", probes[44].pos0, 27);
+    mrw_model_eye_edges(left, right);
+    expect_int("overlap left", left[0], 17);
+    expect_int("overlap right", right[0], 22);
+    expect_int("overlap centre", center[0], 19);
+
+    /*
+     * Left scan clipped at 0: S 8, F 4, N 8, P 1. Unit 0 passes 3..40: coarse 8..40,
+     * m = 24. Its left scan -3..11 is probed at 0..11, and 3..11 pass (9) while -3..-1
+     * count as fails: left 12 - 9 = 3. Right scan 37..51, 37..40 pass: right 40, centre 21.
+     * Unit 1 passes 30..50: coarse 32..48, m = 40, left scan 21..35 (30..35, left 30),
+     * right scan 45..59 (45..50, right 50), centre 40. The first 3 left probes hold unit 1
+     * alone. 8 + 15 + 15 probes.
+     */
+    set_window(0, 3, 40);
+    set_window(1, 30, 50);
+    mrw_model_eye_begin_rescan(2, 0x3, 0x0000, 8, 8, 4, 1, 1);
+    found = run_search(64, 1, pass_windows, center);
+    expect_int("clip 0 found", found, 0x3);
+    expect_int("clip 0 probes", probe_count, 38);
+    expect_int("clip 0 left mask 2", probes[10].mask, 0x2);
+    expect_int("clip 0 left mask 3", probes[11].mask, 0x3);
+    expect_int("clip 0 unit 1 first", probes[8].pos0, 21);
+    mrw_model_eye_edges(left, right);
+    expect_int("clip 0 left 0", left[0], 3);
+    expect_int("clip 0 right 0", right[0], 40);
+    expect_int("clip 0 left 1", left[1], 30);
+    expect_int("clip 0 right 1", right[1], 50);
+    expect_int("clip 0 centre 0", center[0], 21);
+    expect_int("clip 0 centre 1", center[1], 40);
+
+    /*
+     * The same search with unit 0 passing 0..40, where its coarse probe at 0 fails by
+     * chance: c_k1 = 8, and the left scan probed at 0..11 passes throughout, so
+     * left 12 - 12 = 0. Outside the WL step that is an edge like any other: right 40,
+     * centre 20.
+     */
+    set_window(0, 0, 40);
+    once_pos[0] = 0;
+    once_armed[0] = 1;
+    mrw_model_eye_begin_rescan(2, 0x3, 0x0000, 8, 8, 4, 1, 1);
+    found = run_search(64, 1, pass_once, center);
+    expect_int("clip 0 chance found", found, 0x3);
+    expect_int("clip 0 chance probes", probe_count, 38);
+    mrw_model_eye_edges(left, right);
+    expect_int("clip 0 chance left", left[0], 0);
+    expect_int("clip 0 chance centre", center[0], 20);
+
+    /*
+     * WL, S 16, F 4, N 8 (0..112), P 1. Lane 0 is high 0..55 and its coarse probe at R0
+     * fails by chance, so its first run after a failing point is k 1..3 (16..48), m = 32.
+     * Its left scan -3..19 is probed at 0..19 and passes throughout: no transition, so the
+     * lane has no result. It was found in this pass, so it takes the right scan (45..67)
+     * and no rescan. Lane 1 is high from 75 on: coarse 80..112, c_k1 = 80, m = 96, left
+     * scan 61..83 (75..83 pass, left 75 = 0x010B), right scan 109..131.
+     * Left probes 23 (lane 0 joins at the fourth), right probes 23: 8 + 23 + 23.
+     */
+    set_window(0, 0, 55);
+    set_window(1, 75, 10000);
+    once_pos[0] = 0;
+    once_armed[0] = 1;
+    mrw_model_eye_begin_wl(2, 0x3, 0x0000, 16, 8, 4, 1, 1, 1);
+    found = run_search(64, 1, pass_once, center);
+    expect_int("wl chance found", found, 0x2);
+    expect_int("wl chance pass", mrw_model_eye_pass_index(), 0);
+    expect_int("wl chance probes", probe_count, 54);
+    expect_int("wl chance left mask 2", probes[10].mask, 0x2);
+    expect_int("wl chance left mask 3", probes[11].mask, 0x3);
+    expect_int("wl chance right mask", probes[31].mask, 0x3);
+    mrw_model_eye_edges(left, right);
+    expect_int("wl chance left 1", left[1], 0x010B);
+    expect_int("wl chance left 0", left[0], 0);
+    for (i = 0; i < 32; i++) {
+        set_window(i, 1, 0);
+        once_armed[i] = 0;
+    }
 }
 
 /* ------------------------------------------------------------------ */
@@ -916,6 +1080,10 @@ typedef struct {
     int vref_2d;       /* 0 none, 4 RD_2D, 6 WR_2D */
     int mrr[8];        /* MRR bytes, in order */
     int mrr_next;
+    int once_step;     /* the first probe of this step and unit at once_pos fails */
+    int once_unit;
+    int once_pos;
+    int once_armed;
 } device_t;
 
 static device_t device;
@@ -980,6 +1148,11 @@ static int device_pass(int step, int unit)
         if (step == 6)
             shrink = abs(device.wr_vref - device.vopt[0]);
         break;
+    }
+    if (device.once_armed && step == device.once_step && unit == device.once_unit &&
+        position == device.once_pos) {
+        device.once_armed = 0;
+        return 0;
     }
     return position >= lo + shrink && position <= hi - shrink;
 }
@@ -1090,8 +1263,8 @@ static void test_job_ca(void)
 
     /*
      * One channel, one lane, CA only, P 3, SETTLE 8, S 8, F 2, N 4. CA eye 10..20: coarse
-     * 0, 8, 16, 24 passes at 16. Left scan 9..17 gives 10, right scan 15..23 gives 20,
-     * centre 15. Events: 2 MRWs, 22 probes of (write, 3 commands, 3 results), the result
+     * 0, 8, 16, 24 passes at 16. Left scan 7..17 gives 10, right scan 15..25 gives 20,
+     * centre 15. Events: 2 MRWs, 26 probes of (write, 3 commands, 3 results), the result
      * write, the exit MRW, the step end and the job end.
      */
     mrw_model_build(1, 1, 64, 2);
@@ -1101,7 +1274,7 @@ static void test_job_ca(void)
     setup_job_regs(0x00080301, 0x0208, 0x04);
     run_job(0);
 
-    expect_int("ca events", event_count, 2 + 22 * 7 + 4);
+    expect_int("ca events", event_count, 2 + 26 * 7 + 4);
     expect_event("ca enter", 0, EV_CMD, 0, 0x0D, 0x01);
     expect_event("ca vref", 1, EV_CMD, 0, 0x0C, 0x80 | 0x28);
     expect_int("ca vref last", events[1].ev[5], 1);
@@ -1114,12 +1287,12 @@ static void test_job_ca(void)
     expect_int("ca pass 1 gap", events[4].ev[6], 0);
     expect_int("ca pass index", events[5].ev[7], 2);
     expect_int("ca result", events[6].type, EV_RESULT);
-    expect_event("ca left first", 2 + 7 * 4, EV_TRIM, 0, 21, 9);
-    expect_event("ca right first", 2 + 7 * 13, EV_TRIM, 0, 21, 15);
-    expect_event("ca centre", 2 + 7 * 22, EV_TRIM, 0, 21, 15);
-    expect_event("ca exit", 3 + 7 * 22, EV_CMD, 0, 0x0D, 0x00);
-    expect_event("ca step", 4 + 7 * 22, EV_STEP, 0, 0, 0);
-    expect_event("ca end", 5 + 7 * 22, EV_END, 0, 0, 0);
+    expect_event("ca left first", 2 + 7 * 4, EV_TRIM, 0, 21, 7);
+    expect_event("ca right first", 2 + 7 * 15, EV_TRIM, 0, 21, 15);
+    expect_event("ca centre", 2 + 7 * 26, EV_TRIM, 0, 21, 15);
+    expect_event("ca exit", 3 + 7 * 26, EV_CMD, 0, 0x0D, 0x00);
+    expect_event("ca step", 4 + 7 * 26, EV_STEP, 0, 0, 0);
+    expect_event("ca end", 5 + 7 * 26, EV_END, 0, 0, 0);
     expect_int("ca word", mrw_model_job_word(0, 21), 15);
     expect_int("ca sp valid", mrw_model_job_sp_valid(), 1);
 
@@ -1138,11 +1311,11 @@ static void test_job_wl_gate(void)
 {
     /*
      * Two lanes, WL and gate, P 1, S 16, F 4, N 8. WL lane 0 passes from 40 on: coarse
-     * 48..112 (k1 = 3, m = 80), left scan 33..51 counts up to 51, 40..51 pass, left edge
-     * 52 - 12 = 40. Lane 1 passes from 75 on: c_k1 = 80, left scan 65..83, 75..83 pass,
-     * left 84 - 9 = 75 (0x010B). Left and right scans of 19 probes each.
+     * 48..112 (k1 = 3, m = 80), left scan 29..51 counts up to 51, 40..51 pass, left edge
+     * 52 - 12 = 40. Lane 1 passes from 75 on: c_k1 = 80, left scan 61..83, 75..83 pass,
+     * left 84 - 9 = 75 (0x010B). Left and right scans of 23 probes each.
      * Gate, R0 1 UI, S = T = 64, N 4: lane 0 passes 150..200, coarse 192 only, m = 192.
-     * Left scan 129..195 counts up to 192, left 193 - 43 = 150. Right scan 189..255 counts
+     * Left scan 125..195 counts up to 192, left 193 - 43 = 150. Right scan 189..259 counts
      * from 193, right 193 + 8 - 1 = 200. Centre 175, word 0x022F. Lane 1 has no gate eye
      * and gets its default 0x0400 back with the step error.
      */
@@ -1164,12 +1337,12 @@ static void test_job_wl_gate(void)
     expect_event("wl coarse", 1, EV_TRIM, 2, 16, 0);
     expect_int("wl lane 0", mrw_model_job_word(0, 16), 40);
     expect_int("wl lane 1", mrw_model_job_word(0, 48), 0x010B);
-    expect_int("wl pulses", count_events(EV_CMD, 7, -1), 8 + 19 + 19);
+    expect_int("wl pulses", count_events(EV_CMD, 7, -1), 8 + 23 + 23);
     expect_int("gate lane 0", mrw_model_job_word(0, 17), 0x022F);
     expect_int("gate lane 1", mrw_model_job_word(0, 49), 0x0400);
     expect_int("gate mrws", count_events(EV_CMD, 0, 0x20), 2);
     expect_int("gate mrw hi", count_events(EV_CMD, 0, 0x21), 1);
-    expect_int("gate probes", count_events(EV_CMD, 8, -1), 4 + 67 + 67);
+    expect_int("gate probes", count_events(EV_CMD, 8, -1), 4 + 71 + 71);
     expect_int("gate status", mrw_model_job_step_err(), 0x04);
 }
 
@@ -1180,7 +1353,7 @@ static void test_job_wl_first(void)
      * run starts at R0, so it is not found in any pass (rescans at S 8, 4, 2, 1 with N 15,
      * 29, 57, 113 over lane 0 alone), keeps its default 0x0100 and sets TRAIN_STATUS bit 1.
      * Lane 1 passes from 75 on: c_k1 = 80, left edge 75 (0x010B).
-     * WL_PULSE commands: 8 + 19 + 19 + 15 + 29 + 57 + 113.
+     * WL_PULSE commands: 8 + 23 + 23 + 15 + 29 + 57 + 113.
      */
     mrw_model_build(1, 2, 64, 2);
     device_reset(2, 64);
@@ -1192,8 +1365,30 @@ static void test_job_wl_first(void)
     run_job(0);
     expect_int("wl first lane 0", mrw_model_job_word(0, 16), 0x0100);
     expect_int("wl first lane 1", mrw_model_job_word(0, 48), 0x010B);
-    expect_int("wl first pulses", count_events(EV_CMD, 7, -1), 8 + 19 + 19 + 15 + 29 + 57 + 113);
+    expect_int("wl first pulses", count_events(EV_CMD, 7, -1), 8 + 23 + 23 + 15 + 29 + 57 + 113);
     expect_int("wl first status", mrw_model_job_step_err(), 0x02);
+
+    /*
+     * Lane 0 high 0..55 again, but its coarse probe at R0 fails by chance: the run 16..48
+     * is chosen and its left scan, probed at 0..19, passes throughout. The lane is found
+     * in the pass, so there is no rescan, and it keeps its default 0x0100 with bit 1 of
+     * TRAIN_STATUS. WL_PULSE commands: 8 + 23 + 23.
+     */
+    device_reset(2, 64);
+    device.lo[1][0] = 0;
+    device.hi[1][0] = 55;
+    device.lo[1][1] = 75;
+    device.hi[1][1] = 10000;
+    device.once_step = 1;
+    device.once_unit = 0;
+    device.once_pos = 0;
+    device.once_armed = 1;
+    run_job(0);
+    expect_int("wl chance lane 0", mrw_model_job_word(0, 16), 0x0100);
+    expect_int("wl chance lane 1", mrw_model_job_word(0, 48), 0x010B);
+    expect_int("wl chance pulses", count_events(EV_CMD, 7, -1), 8 + 23 + 23);
+    expect_int("wl chance status", mrw_model_job_step_err(), 0x02);
+    expect_int("wl chance train status", mrw_model_job_train_status() & 0xFF, 0x02);
 }
 
 static void test_job_write(void)
@@ -1333,11 +1528,11 @@ static void test_job_osc(void)
      * OSC and the closing pass, one lane, P 1, S 8, F 2. The OSC step reads count 1000
      * (LSB 0xE8, MSB 0x03): OSC_BASE 0x83E8. The closing pass sends the three calibration
      * pattern MRWs and re-centres the gate around its default 4 UI = 256 with S = 2T and
-     * m = 256: left scan 129..257 counts up to 256, left 257 - 27 = 230; right scan 255..383
+     * m = 256: left scan 127..257 counts up to 256, left 257 - 27 = 230; right scan 255..385
      * counts from 257, right 257 + 34 - 1 = 290; centre 260 = 0x0404. Then count 990: with K = 0x100000,
      * E(990) - E(1000) = 271146 - 268435 = 2711, desired floor(2839 / 256) = 11, so every
      * WR_DQ word moves from 16 to 27, and OSC_BASE becomes 0x83DE. The first probe writes
-     * 129 = 0x0201.
+     * 127 = 0x013F.
      */
     mrw_model_build(1, 1, 64, 2);
     device_reset(1, 64);
@@ -1360,7 +1555,7 @@ static void test_job_osc(void)
     expect_event("closing pattern lo", 7, EV_CMD, 0, 0x20, 0x55);
     expect_event("closing pattern hi", 8, EV_CMD, 0, 0x21, 0xAA);
     expect_event("closing pattern inv", 9, EV_CMD, 0, 0x20, 0x01);
-    expect_event("closing first probe", 10, EV_TRIM, 0, 17, 0x0201);
+    expect_event("closing first probe", 10, EV_TRIM, 0, 17, 0x013F);
     expect_int("closing gate", mrw_model_job_word(0, 17), 0x0404);
     expect_int("closing wr", mrw_model_job_word(0, 8), 27);
     expect_int("closing wr 7", mrw_model_job_word(0, 15), 27);
@@ -1420,7 +1615,7 @@ static void test_restore(void)
 
     /*
      * Restore with OSC, one channel and lane: after the MRWs and SETTLE, the closing pass
-     * sends the calibration pattern MRWs and re-centres around the loaded gate word 0x0404 (260) over two UI: left scan from 133 = 0x0205, with the gate
+     * sends the calibration pattern MRWs and re-centres around the loaded gate word 0x0404 (260) over two UI: left scan from 131 = 0x0203, with the gate
      * window 230..290 centred at 260 again. Count 1000 against the loaded baseline 0x83DE
      * (990): desired floor((268435 - 271146 + 128) / 256) = -11, so WR_DQ 0x0030 (48) moves
      * to 37 = 0x0025, and OSC_BASE becomes 0x83E8.
@@ -1452,7 +1647,7 @@ static void test_restore(void)
     }
     expect_event("restore osc pattern", 2, EV_CMD, 0, 0x20, 0x55);
     expect_int("restore osc settle", events[2].ev[6], 8);
-    expect_event("restore osc first probe", 5, EV_TRIM, 0, 17, 0x0205);
+    expect_event("restore osc first probe", 5, EV_TRIM, 0, 17, 0x0203);
     expect_int("restore osc gate", mrw_model_job_word(0, 17), 0x0404);
     expect_int("restore osc wr", mrw_model_job_word(0, 8), 0x0025);
     expect_int("restore osc base", mrw_model_job_word(0, 24), 0x83E8);
@@ -1908,6 +2103,7 @@ int mrw_model_selftest(void)
     test_eye();
     test_rescan();
     test_counted();
+    test_band();
     test_grid();
     test_fifo();
     test_gate();

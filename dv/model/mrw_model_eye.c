@@ -23,7 +23,7 @@ static int phase_length(const mrw_eye_t *eye, eye_phase_t phase)
         return eye->points;
     case EYE_LEFT:
     case EYE_RIGHT:
-        return eye->step + eye->min_run - 1;
+        return eye->step + 2 * eye->min_run - 1;
     default:
         return 0;
     }
@@ -33,7 +33,7 @@ static int phase_length(const mrw_eye_t *eye, eye_phase_t phase)
 static int fine_position(const mrw_eye_t *eye, eye_phase_t phase, int u, int j)
 {
     if (phase == EYE_LEFT)
-        return eye->anchor_left[u] - eye->step + 1 + j;
+        return eye->anchor_left[u] - eye->step - eye->min_run + 1 + j;
     return eye->anchor_right[u] - eye->min_run + 1 + j;
 }
 
@@ -79,7 +79,8 @@ static void choose_runs(mrw_eye_t *eye)
     }
 }
 
-/* Left edge a_L + 1 - n_L, passes counted up to a_L = min(c_k1 + F - 1, m) */
+/* Left edge a_L + 1 - n_L, passes counted up to a_L = min(c_k1 + F - 1, m).
+   A WL unit that passed every probe it took here saw no rising transition. */
 static void find_left_edges(mrw_eye_t *eye)
 {
     int scan_len = phase_length(eye, EYE_LEFT);
@@ -87,16 +88,23 @@ static void find_left_edges(mrw_eye_t *eye)
     for (u = 0; u < eye->units; u++) {
         int last;
         int count = 0;
+        int failed = 0;
         int i;
         if (!bit_set(eye->pass_found, u))
             continue;
         last = eye->anchor_left[u] + eye->min_run - 1;
         if (last > eye->split[u])
             last = eye->split[u];
-        for (i = 0; i < scan_len; i++)
-            if (fine_position(eye, EYE_LEFT, u, i) <= last && eye->scan_pass[u][i])
+        for (i = 0; i < scan_len; i++) {
+            int pos = fine_position(eye, EYE_LEFT, u, i);
+            if (pos <= last && eye->scan_pass[u][i])
                 count++;
+            if (pos >= 0 && !eye->scan_pass[u][i])
+                failed = 1;
+        }
         eye->left[u] = last + 1 - count;
+        if (eye->first_run && !failed)
+            eye->no_transition |= (int)(1u << u);
     }
 }
 
@@ -249,6 +257,9 @@ void mrw_eye_start_fine(mrw_eye_t *eye, int units, int unit_en, const int *ancho
     prepare_probe(eye);
 }
 
+/* Units with a result, where a WL unit without a transition has none */
+int mrw_eye_result_mask(const mrw_eye_t *eye) { return eye->found & ~eye->no_transition; }
+
 void mrw_eye_pass_result(mrw_eye_t *eye, int pass_mask)
 {
     int u;
@@ -333,19 +344,21 @@ void mrw_model_eye_command(int pass_mask) { mrw_eye_pass_result(&dpi_eye, pass_m
 int mrw_model_eye_result(int *center)
 {
     int u;
+    int found = mrw_eye_result_mask(&dpi_eye);
     for (u = 0; u < MAX_UNITS; u++)
-        center[u] = bit_set(dpi_eye.found, u) ? mrw_split_word(dpi_eye.center[u]) : 0;
-    return dpi_eye.phase == EYE_DONE ? dpi_eye.found : 0;
+        center[u] = bit_set(found, u) ? mrw_split_word(dpi_eye.center[u]) : 0;
+    return dpi_eye.phase == EYE_DONE ? found : 0;
 }
 
 int mrw_model_eye_edges(int *left, int *right)
 {
+    int found = mrw_eye_result_mask(&dpi_eye);
     int u;
     for (u = 0; u < MAX_UNITS; u++) {
-        left[u] = bit_set(dpi_eye.found, u) ? mrw_split_word(dpi_eye.left[u]) : 0;
-        right[u] = bit_set(dpi_eye.found, u) ? mrw_split_word(dpi_eye.right[u]) : 0;
+        left[u] = bit_set(found, u) ? mrw_split_word(dpi_eye.left[u]) : 0;
+        right[u] = bit_set(found, u) ? mrw_split_word(dpi_eye.right[u]) : 0;
     }
-    return dpi_eye.phase == EYE_DONE ? dpi_eye.found : 0;
+    return dpi_eye.phase == EYE_DONE ? found : 0;
 }
 
 int mrw_model_eye_pass_index(void) { return dpi_eye.pass_index; }

@@ -13,7 +13,7 @@
 #define KIND_NONE 15
 #define MRT_ENTRIES 32
 #define MAX_POINTS 256
-#define MAX_SCAN 768 /* S + F - 1 with S up to 2 * 256 and F up to 255 */
+#define MAX_SCAN 1024 /* S + 2F - 1 with S up to 2 * 256 and F up to 255 */
 #define MAX_UNITS MRW_MODEL_MAX_UNITS
 #define BEAT_WORDS 8
 
@@ -124,6 +124,7 @@ typedef struct {
     int split[MAX_UNITS];        /* m, linear */
 
     int found;
+    int no_transition; /* WL: found, but passed its whole left fine scan */
     int left[MAX_UNITS];
     int right[MAX_UNITS];
     int center[MAX_UNITS];
@@ -134,6 +135,7 @@ void mrw_eye_start(mrw_eye_t *eye, int units, int unit_en, int range_start, int 
 void mrw_eye_start_fine(mrw_eye_t *eye, int units, int unit_en, const int *anchor, int step,
                         int min_run, int passes);
 void mrw_eye_pass_result(mrw_eye_t *eye, int pass_mask);
+int mrw_eye_result_mask(const mrw_eye_t *eye);
 
 /* VREF GRID STATE */
 typedef enum { GRID_COARSE, GRID_REPEAT, GRID_FINE, GRID_DONE } grid_phase_t;

@@ -224,11 +224,12 @@ static void run_search(int ch, int step, const search_kind_t *kind, int units, i
 static int write_results(int ch, int step, const search_kind_t *kind, int units, const int *start,
                          int use_left)
 {
+    int found = mrw_eye_result_mask(&job.eye);
     int missing = 0;
     int u;
     for (u = 0; u < units; u++) {
         int data = start[u];
-        if ((job.eye.found >> u) & 1)
+        if ((found >> u) & 1)
             data = mrw_split_word(use_left ? job.eye.left[u] : job.eye.center[u]);
         else
             missing = 1;
