@@ -75,8 +75,9 @@ Port                        Behaviour
                             Pulses at other times are ignored.
 ``eye_seq_done``            One-cycle pulse at the end of every started search.
 ``eye_seq_found``           Set per unit at the end of the coarse scan of the pass that finds
-                            it, held until the next start or clear. It is guaranteed only from
-                            ``done`` on.
+                            it, held until the next start or clear. In a first-run search a
+                            flat unit drops it in the cycle before ``done``. It is guaranteed
+                            only from ``done`` on.
 ``eye_seq_center``          Written in the cycle before ``done`` and held until the next start
                             or clear. It is 0 for a unit that was not found. During the search
                             it shows the split points of the fine scans and is not a result.
@@ -100,7 +101,7 @@ Register            Width   Source
 ``recenter_q``      1       ``seq_eye_recenter``
 ``first_run_q``     1       ``seq_eye_first_run``
 ``range_start_q``   16      R0, for the rescan passes
-``scan_len_q``      10      S + F of the pass, one more than the fine probes
+``scan_len_q``      10      S + 2F of the pass, one more than the fine probes
 ``coarse_pos_q``    2 x 10  R0, widened
 =================== ======= ========================================================
 
@@ -175,9 +176,9 @@ cycles.
 The probe-to-probe timing is fixed. If the P-th pass pulse is in cycle ``t``,
 VOTE is ``t+1``, TRACK ``t+2``, ADVANCE ``t+3``, MASK ``t+4`` and the next
 ``probe_valid`` rises in ``t+5``. Between the last coarse probe and the first
-left probe there are seven extra cycles (SUM, CARRY, HALVE, LOAD, SUB, BORROW,
-BUMP), and between the last left probe and the first right probe there are
-four (LOAD, SUB, BORROW, BUMP).
+left probe there are nine extra cycles (SUM, CARRY, HALVE, LOAD, SUB, BORROW,
+SUB, BORROW, BUMP), and between the last left probe and the first right probe
+there are four (LOAD, SUB, BORROW, BUMP).
 
 Unit operations
 ~~~~~~~~~~~~~~~
@@ -201,12 +202,12 @@ Operation           Unit datapath work
 ``EOP_LEFT_START``  work position plus one tap, left edge at the new position
 ``EOP_RIGHT_START`` work position plus one tap, right edge at the old position
 ``EOP_STEP``        work position plus one tap
-``EOP_LEFT_EDGE``   left edge count
+``EOP_LEFT_EDGE``   left edge count, flat flag cleared on a failing probe
 ``EOP_RIGHT_EDGE``  right edge count
 ``EOP_SUM``,        field sums and carry of the edges, for the split point and the
 ``EOP_CARRY``       centre
 ``EOP_SPLIT``       split point from the sum
-``EOP_HALVE``       centre from the sum
+``EOP_HALVE``       centre from the sum, flat units dropped from the found set
 =================== =============================================================
 
 Coarse scan and run tracking
@@ -256,18 +257,20 @@ needed before CENTRE. Each scan then takes four preparation steps:
 Step        Work
 =========== ======================================================================
 LOAD        work = best start (LEFT) or best end (RIGHT)
-SUB         work.ui -= D.ui and work.tap -= D.tap, with D the split S (LEFT) or
-            the split F (RIGHT)
+SUB         work.ui -= D.ui and work.tap -= D.tap, with D the split F
 BORROW      a negative tap gets T added and ui loses 1
+SUB         LEFT only, the same with D the split S
+BORROW      LEFT only, as above
 BUMP        work = work + 1 tap, with carry at T, and the edge register of every
             unit found in this pass is loaded
 =========== ======================================================================
 
-This gives the first scan position ``c_k1 + 1 - S`` on the left and
-``c_k2 + 1 - F`` on the right, with S the step of the pass. A scan has
-``S + F - 1`` positions. When that is 0 or less, BUMP moves straight on to the
-next phase. After each probe ADVANCE adds one tap, so positions ascend by
-one.
+This gives the first scan position ``c_k1 + 1 - S - F`` on the left and
+``c_k2 + 1 - F`` on the right, with S the step of the pass. Both scans have
+``S + 2F - 1`` positions. When that is 0 or less, BUMP moves straight on to
+the next phase. After each probe ADVANCE adds one tap, so positions ascend by
+one. We subtract F and S one after the other rather than keep a split
+``S + F``, because the second subtract costs two cycles and no register.
 
 We do not form ``a_L``, ``a_R`` or the pass counts. Every left position is at
 or below ``c_k1 + F - 1``, so it is counted exactly when it is at or below
@@ -283,10 +286,26 @@ position with its split point and moves its edge register up by one tap:
   uncounted positions take it to ``a_R - 1``, and each counted pass adds one.
 
 A position below 0 is outside the probe mask, so its vote is 0 and it counts
-as a fail. The left edge can start below 0. It is held modulo 256 UI, which
+as a fail. The left edge can start up to ``S + F - 1`` taps below 0. It is held modulo 256 UI, which
 is exact because it ends at 0 or above. No unit needs a pass counter or an
 extra register, and TRACK does one 10-bit compare and one increment with
 carry at T.
+
+No transition in the WL step
+----------------------------
+
+In a first-run search a unit that passes every probe of its left scan has
+shown no rising transition, and the step must leave it at its default. Each
+unit has a flat flag for this. BUMP of the left scan sets it for the units
+found in the pass, and TRACK clears it on a failing vote at a probed
+position. A position below 0 is not probed, so it counts as a fail for the
+edge but leaves the flag alone.
+
+A flat unit stays found until the end of the search. It takes the right scan
+like any other unit found in the pass, and it does not start a rescan pass.
+HALVE then clears its found flag and writes a centre of 0, and the outputs
+show it as a unit that was not found, with edges of 0. The sequencer gives it
+its default word and sets the step's error bit on its usual not-found path.
 
 Rescan passes
 -------------
@@ -299,7 +318,7 @@ The RESCAN cycle prepares the next pass from registered values only:
 * ``pass_units_q`` becomes the enabled units that are not found,
 * the coarse position returns to R0 and the point and scan counters to 0,
 * the setup loops restart with the new S, and ``scan_len_q`` becomes
-  ``S' + F``,
+  ``S' + 2F``,
 * the unit datapath gets ``EOP_PASS``.
 
 The next pass then runs SETUP, COARSE, LEFT and RIGHT exactly like the first.
@@ -312,7 +331,7 @@ decision to rescan uses the found flags after the last fine scan of the pass,
 or after its coarse scan when that found nothing.
 
 A pass costs the setup, about ``N * (P + 5)`` cycles of coarse probes and
-``2 * (S + F - 1) * (P + 5) + 11`` cycles of fine probes when it finds a unit,
+``2 * (S + 2F - 1) * (P + 5) + 13`` cycles of fine probes when it finds a unit,
 plus the sequencer's trim writes and settle time per probe. The worst search
 (S = T = 256, F small, some unit never found) runs nine passes, the last ones
 at 255 points.
@@ -387,7 +406,8 @@ Cases the specification leaves open
 * P = 0 expects no pass pulse, so every unit fails every probe. An even P
   uses the same ``count > P / 2`` rule.
 * S is not limited to 1 to T by this unit. The setup split handles any S up
-  to 511, and S = 0 finds nothing unless F = 0. A search with rescans and S
+  to 511 and the scan length ``S + 2F`` must stay below 1024, which holds up
+  to the re-centre's ``S = 512``. S = 0 finds nothing unless F = 0. A search with rescans and S
   of 0 or 1 runs one pass. With S = 0 and F = 0 both scans are empty and
   the left edge comes out at ``c_k1 + 1``, one tap above the count rule.
 * A re-centre start with ``seq_eye_unit_en`` empty offers no probe and ends
@@ -395,6 +415,9 @@ Cases the specification leaves open
 * ``eye_seq_probe_uniform`` marks the coarse probes only. A fine probe is
   never uniform, even when all of its units sit at one position.
 * The centre and the edges of a unit that was not found are 0.
+* A first-run unit whose left scan has no probed position (every position
+  below 0, or an empty scan) has passed every probe it took and is dropped
+  as flat.
 
 Signature
 ---------
@@ -422,17 +445,21 @@ of the current pass, and checks the following.
   Every masked tap is below T.
 * A rescan pass starts only in a search with rescans and no re-centre, with
   S of 2 or more and some enabled unit not found. A re-centre search offers
-  no coarse probe and ends with every enabled unit found. A search with rescans and some coarse
-  point ends with every enabled unit found, or with S below 2.
+  no coarse probe and ends with every enabled unit found. A search with
+  rescans and some coarse point ends with every enabled unit found before
+  HALVE, or with S below 2.
 * ``done`` is a one-cycle pulse, and ``found`` is within ``unit_en``.
 * At ``done``, for each found unit, with S the step of the pass that found
-  it, the left edge lies within ``c_k1 - S + 1`` to ``a_L + 1``, the right
-  edge within ``a_R - 1`` to ``c_k2 + S - 1``, the left edge is at most one
+  it, the left edge lies within ``c_k1 - S - F + 1`` to ``a_L + 1``, the right
+  edge within ``a_R - 1`` to ``c_k2 + S + F - 1``, the left edge is at most one
   above the right edge, both taps are below T, and the centre equals the
   linear ``floor((left + right) / 2)``. Units not found show a centre and
   edges of 0.
 * In a first-run search, the chosen run of every found unit starts above
   ``R0``.
+* At ``done``, the found set is the one before HALVE less, in a first-run
+  search, the units that passed every left probe. The checker takes its own
+  majority vote of each offered left probe from ``seq_eye_pass`` for this.
 
 The checks are sampled at probe offers and at ``done`` rather than in every
 cycle, so a register upset injected by the fault tests, which aborts the
