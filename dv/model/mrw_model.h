@@ -46,6 +46,7 @@ void mrw_model_eye_command(int pass_mask);
 int mrw_model_eye_result(int *center);
 int mrw_model_eye_edges(int *left, int *right);
 int mrw_model_eye_pass_index(void);
+int mrw_model_eye_no_transition(void);
 
 /* VREF GRID */
 #define MRW_MODEL_MAX_GROUPS 4

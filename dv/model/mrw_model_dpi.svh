@@ -40,6 +40,7 @@ import "DPI-C" function void mrw_model_eye_command(input int pass_mask);
 import "DPI-C" function int mrw_model_eye_result(output int center[32]);
 import "DPI-C" function int mrw_model_eye_edges(output int left[32], output int right[32]);
 import "DPI-C" function int mrw_model_eye_pass_index();
+import "DPI-C" function int mrw_model_eye_no_transition();
 
 // VREF GRID
 import "DPI-C" function void mrw_model_vref_begin(input int lanes, input int per_lane,

@@ -363,6 +363,9 @@ int mrw_model_eye_edges(int *left, int *right)
 
 int mrw_model_eye_pass_index(void) { return dpi_eye.pass_index; }
 
+/* WL units found in a pass whose left scan passed throughout */
+int mrw_model_eye_no_transition(void) { return dpi_eye.no_transition; }
+
 /* ------------------------------------------------------------------ */
 /* VREF GRID                                                          */
 /* ------------------------------------------------------------------ */

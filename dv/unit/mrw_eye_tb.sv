@@ -151,6 +151,8 @@ module mrw_eye_tb;
   int split_points;  // grid points with more than one code
   int end_points;  // grid points at code 0 or 127
   int default_groups;  // groups left at their default code
+  int no_transition_units;  // WL units whose left scan passed throughout
+  int min_no_transition_units;
   int min_rescan_probes;  // stimulus the test must reach, checked at the end
   int min_grid_points;
   int min_halve_points;
@@ -191,6 +193,10 @@ module mrw_eye_tb;
   int win_hi[NUM_UNITS];
   int twin_lo[NUM_UNITS];  // second window of the same width, empty when lo > hi
   int twin_hi[NUM_UNITS];
+  int cfg_once_pos[NUM_UNITS];  // the first probe at this position fails every vote
+  int cfg_once_armed[NUM_UNITS];
+  int once_pos[NUM_UNITS];  // the same, taken over by the running search
+  int once_votes[NUM_UNITS];
 
   // Centring against the true window centre, noise-free windows only
   real center_err_sum;
@@ -238,6 +244,7 @@ module mrw_eye_tb;
              probes_checked, units_found, aborts);
     $display("rescan searches %0d, rescan probes %0d, grids %0d, grid points %0d", rescan_searches,
              rescan_probes, grids, grid_points);
+    $display("WL units without a transition %0d", no_transition_units);
     $display(
         "grid points at S/2 %0d, with several codes %0d, at code 0 or 127 %0d, groups at default %0d",
         halve_points, split_points, end_points, default_groups);
@@ -264,6 +271,12 @@ module mrw_eye_tb;
                    min_split_points,
                    min_end_points
                    ));
+    if (no_transition_units < min_no_transition_units)
+      report_error($sformatf(
+                   "stimulus reached %0d WL units without a transition, the test needs %0d",
+                   no_transition_units,
+                   min_no_transition_units
+                   ));
     if (grid_points < min_grid_points)
       report_error(
           $sformatf(
@@ -280,12 +293,12 @@ module mrw_eye_tb;
   // SEARCH SETTINGS
   // -------------------------------------------------------------------
 
-  // Keep F inside its 8-bit field and the highest probe, c_(N-1) + max(S, F) - 1, inside
-  // the delay line
+  // Keep F inside its 8-bit field and the highest probe, c_(N-1) + S + F - 1, inside the
+  // delay line
   task automatic fit_points();
     int reach;
     cfg_min_run = min2(cfg_min_run, 255);
-    reach = max2(cfg_step, cfg_min_run);
+    reach = cfg_step + cfg_min_run;
     if (cfg_range_start > POSITIONS - reach) cfg_range_start = POSITIONS - reach;
     cfg_points = min2(cfg_points, (POSITIONS - reach - cfg_range_start) / cfg_step + 1);
     cfg_points = max2(1, min2(cfg_points, 255));
@@ -708,6 +721,83 @@ module mrw_eye_tb;
     end
   endtask
 
+  // Fine scans past the failing coarse point c_k1 - S, one case per value of which:
+  // 0 c_k1 - S inside the left band and failing its coarse probe, 1 a rescan with S' below
+  // 2F and noisy bands, 2 WL units high at R0 whose coarse probe at R0 fails, 3 left scans
+  // clipped at 0, some with the coarse probe at 0 failing
+  task automatic config_band(int which);
+    int first_k;
+    cfg_unit_en = (1 << NUM_UNITS) - 1;
+    cfg_passes = odd_passes();
+    cfg_rescan = 1;
+    cfg_recenter = 0;
+    cfg_first_run = 0;
+    noise_width = pick(1, 2);
+    case (which)
+      0: begin
+        cfg_step = pick(2 * noise_width + 1, min2(32, TAPS_PER_UI));
+        cfg_min_run = pick(2 * noise_width, max2(2 * noise_width, cfg_step));
+        cfg_range_start = pick(0, 4 * TAPS_PER_UI);
+        cfg_points = pick(10, 24);
+        fit_points();
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          int coarse;
+          first_k = pick(1, cfg_points - 5);
+          coarse = cfg_range_start + first_k * cfg_step;
+          win_kind[u] = WIN_WIDE;
+          win_lo[u] = coarse + pick(-noise_width, noise_width);
+          win_hi[u] = win_lo[u] + pick(2 * cfg_step + cfg_min_run, 3 * cfg_step + cfg_min_run);
+          twin_lo[u] = 1;
+          twin_hi[u] = 0;
+          cfg_once_pos[u] = coarse;
+          cfg_once_armed[u] = (pick(0, 3) != 0);
+        end
+      end
+      1: begin
+        cfg_step = 2 * pick(2 * noise_width + 2, min2(16, TAPS_PER_UI / 2));
+        cfg_min_run = pick(cfg_step / 4 + 1, cfg_step / 2);
+        cfg_range_start = pick(0, 4 * TAPS_PER_UI);
+        cfg_points = pick(8, 20);
+        fit_points();
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          int middle;
+          first_k = pick(0, cfg_points - 2);
+          middle = cfg_range_start + first_k * cfg_step + cfg_step / 2;
+          win_kind[u] = WIN_NARROW;
+          win_lo[u] = middle - pick(noise_width + 1, cfg_step / 2 - noise_width - 1);
+          win_hi[u] = middle + pick(noise_width + 1, cfg_step / 2 - noise_width - 1);
+          twin_lo[u] = 1;
+          twin_hi[u] = 0;
+        end
+      end
+      2: begin
+        config_wl();
+        noise_width = pick(1, 2);
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          cfg_once_pos[u] = 0;
+          cfg_once_armed[u] = (win_hi[u] > cfg_step + cfg_min_run + noise_width) && pick(0, 3) != 0;
+        end
+      end
+      default: begin
+        cfg_step = pick(2, min2(32, TAPS_PER_UI));
+        cfg_min_run = pick(1, cfg_step);
+        cfg_range_start = 0;
+        cfg_points = pick(8, 24);
+        noise_width = pick(0, 2);
+        fit_points();
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          win_kind[u] = WIN_WIDE;
+          win_lo[u] = pick(-cfg_step, cfg_step / 2);
+          win_hi[u] = pick(cfg_step + cfg_min_run, 4 * cfg_step);
+          twin_lo[u] = 1;
+          twin_hi[u] = 0;
+          cfg_once_pos[u] = 0;
+          cfg_once_armed[u] = (win_lo[u] <= 0 && pick(0, 1) == 1);
+        end
+      end
+    endcase
+  endtask
+
   task automatic config_rescan_random();
     case (pick(
         0, 4
@@ -764,6 +854,10 @@ module mrw_eye_tb;
       else
         pass[u] = (pos[u] >= win_lo[u] && pos[u] <= win_hi[u]) ||
                   (pos[u] >= twin_lo[u] && pos[u] <= twin_hi[u]);
+      if (once_votes[u] > 0 && pos[u] == once_pos[u]) begin
+        pass[u] = 1'b0;
+        once_votes[u]--;
+      end
     end
     return pass;
   endfunction
@@ -857,6 +951,7 @@ module mrw_eye_tb;
       end
     end
     units_found += $countones(exp_found);
+    no_transition_units += $countones(mrw_model_eye_no_transition());
 
     // A re-centre scan may not reach both edges of a wide eye, so it stays out of the figure
     if (noise_width == 0 && cfg_recenter == 0)
@@ -959,6 +1054,11 @@ module mrw_eye_tb;
     searches++;
     search_ok = 1'b0;
     if (cfg_rescan != 0) rescan_searches++;
+    for (int u = 0; u < NUM_UNITS; u++) begin
+      once_pos[u] = cfg_once_pos[u];
+      once_votes[u] = cfg_once_armed[u] ? cfg_passes : 0;
+      cfg_once_armed[u] = 0;
+    end
     if (cfg_recenter != 0)
       mrw_model_eye_begin_recentre(NUM_UNITS, cfg_unit_en, cfg_center, cfg_step, cfg_min_run,
                                    cfg_passes);
@@ -1539,6 +1639,16 @@ module mrw_eye_tb;
         if (i % 6 == 5) run_search(pick(0, 20), pick(0, cfg_passes), 1'b0);
         else run_search(-1, 0, 1'b0);
       end
+      // Fine scans past the failing coarse point, every case in turn
+      "eye_band": begin
+        min_rescan_probes = 1;
+        min_no_transition_units = 1;
+        for (int i = 0; i < 2 * count; i++) begin
+          config_band(i % 4);
+          run_search(-1, 0, 1'b0);
+          cfg_first_run = 0;
+        end
+      end
       // Counted-edge corners, every case in turn
       "eye_counted":
       for (int i = 0; i < 2 * count; i++) begin
@@ -1649,6 +1759,8 @@ module mrw_eye_tb;
     split_points = 0;
     end_points = 0;
     default_groups = 0;
+    no_transition_units = 0;
+    min_no_transition_units = 0;
     cfg_rescan = 0;
     cfg_recenter = 0;
     cfg_first_run = 0;
