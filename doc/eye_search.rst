@@ -286,10 +286,10 @@ position with its split point and moves its edge register up by one tap:
   uncounted positions take it to ``a_R - 1``, and each counted pass adds one.
 
 A position below 0 is outside the probe mask, so its vote is 0 and it counts
-as a fail. The left edge can start up to ``S + F - 1`` taps below 0. It is held modulo 256 UI, which
-is exact because it ends at 0 or above. No unit needs a pass counter or an
-extra register, and TRACK does one 10-bit compare and one increment with
-carry at T.
+as a fail. The left edge can start up to ``S + F - 1`` taps below 0. It is
+held modulo 256 UI, which is exact because it ends at 0 or above. No unit
+needs a pass counter or an extra register, and TRACK does one 10-bit compare
+and one increment with carry at T.
 
 No transition in the WL step
 ----------------------------
@@ -397,7 +397,7 @@ Cases the specification leaves open
 -----------------------------------
 
 * F = 0: the run qualification uses ``max(1, ceil(0 / S)) = 1``, and each
-  scan has ``S + F - 1 = S - 1`` positions. The counts follow the same rule,
+  scan has ``S + 2F - 1 = S - 1`` positions. The counts follow the same rule,
   with ``a_L = c_k1 - 1`` and ``a_R = c_k2 + 1``.
 * A fine position where every found unit is below 0 is not offered as a probe
   and counts as a fail.
