@@ -270,7 +270,7 @@ module mrw_eye_search_chk
       end
 
       if (ctrl_unit_op == EOP_LEFT_START) begin
-        left_clean_q <= (left_clean_q & ~this_pass) | this_pass;
+        left_clean_q <= left_clean_q | this_pass;
       end else if (ctrl_unit_op == EOP_LEFT_EDGE) begin
         for (int u = 0; u < NUM_UNITS; u++) begin
           if (this_pass[u] && vote_mask_q[u] && vote_count_q[u] <= {2'b00, passes_q[2:1]}) begin
