@@ -11,17 +11,21 @@ module mrw_eye_search_chk
     input logic                    seq_eye_clear,
     input logic                    seq_eye_start,
     input logic    [NUM_UNITS-1:0] seq_eye_unit_en,
+    input delay_t                  seq_eye_range_start,
     input logic    [          9:0] seq_eye_coarse_step,
+    input logic    [          7:0] seq_eye_min_run,
     input logic    [          7:0] seq_eye_points,
     input logic    [          2:0] seq_eye_passes,
     input logic                    seq_eye_rescan,
     input logic                    seq_eye_recenter,
+    input logic                    seq_eye_first_run,
     input logic                    eye_seq_probe_valid,
     input logic                    eye_seq_probe_uniform,
     input logic    [NUM_UNITS-1:0] eye_seq_probe_mask,
     input delay_t  [NUM_UNITS-1:0] eye_seq_probe_pos,
     input logic                    seq_eye_probe_ack,
     input logic                    seq_eye_pass_valid,
+    input logic    [NUM_UNITS-1:0] seq_eye_pass,
     input logic                    eye_seq_done,
     input logic    [NUM_UNITS-1:0] eye_seq_found,
     input delay_t  [NUM_UNITS-1:0] eye_seq_center,
@@ -68,8 +72,12 @@ module mrw_eye_search_chk
   logic                 no_points_q;
   logic                 rescan_q;
   logic                 recenter_q;
+  logic                 first_run_q;
+  int                   range_start_q;
+  int                   min_run_q;
   logic [          9:0] pass_step_q;
   logic [NUM_UNITS-1:0] found_before_q;  // found in earlier passes
+  logic [NUM_UNITS-1:0] found_search_q;  // found before the drop at the end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,6 +86,9 @@ module mrw_eye_search_chk
       no_points_q    <= 1'b0;
       rescan_q       <= 1'b0;
       recenter_q     <= 1'b0;
+      first_run_q    <= 1'b0;
+      range_start_q  <= 0;
+      min_run_q      <= 0;
       pass_step_q    <= '0;
       found_before_q <= '0;
     end else if (restart) begin
@@ -86,6 +97,9 @@ module mrw_eye_search_chk
       no_points_q    <= seq_eye_clear ? 1'b0 : seq_eye_points == '0;
       rescan_q       <= seq_eye_clear ? 1'b0 : seq_eye_rescan;
       recenter_q     <= seq_eye_clear ? 1'b0 : seq_eye_recenter;
+      first_run_q    <= seq_eye_clear ? 1'b0 : seq_eye_first_run;
+      range_start_q  <= seq_eye_clear ? 0 : linear(seq_eye_range_start);
+      min_run_q      <= seq_eye_clear ? 0 : int'(seq_eye_min_run);
       pass_step_q    <= seq_eye_clear ? '0 : seq_eye_coarse_step;
       found_before_q <= '0;
     end else if (ctrl_unit_op == EOP_PASS) begin
@@ -190,7 +204,7 @@ module mrw_eye_search_chk
   a_rescan_complete :
   assert property (@(posedge clk) disable iff (!rst_n || restart)
       eye_seq_done && rescan_q && !recenter_q && !no_points_q && pass_step_q >= 10'd2 |->
-      eye_seq_found == unit_en_q);
+      found_search_q == unit_en_q);
 
   // A re-centre search has no coarse probe and finds every enabled unit
   a_recenter_no_coarse :
@@ -213,6 +227,68 @@ module mrw_eye_search_chk
   a_found_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
       eye_seq_done |-> (eye_seq_found & ~unit_en_q) == '0);
+
+  // ---------------------------------------------------------------------
+  // LEFT SCANS WITHOUT A FAIL
+  // ---------------------------------------------------------------------
+  // The checker takes its own majority vote of every left probe that was
+  // offered. A position below 0 is not probed and does not count here. In a
+  // first-run search a unit whose left probes all passed must leave the found
+  // set at the end, and no other unit may.
+  logic [NUM_UNITS-1:0]      vote_mask_q;
+  logic [NUM_UNITS-1:0][3:0] vote_count_q;
+  logic [NUM_UNITS-1:0]      left_clean_q;  // every left probe of the pass passed
+  logic [NUM_UNITS-1:0]      this_pass;
+
+  assign this_pass = eye_seq_found & ~found_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_mask_q    <= '0;
+      vote_count_q   <= '0;
+      left_clean_q   <= '0;
+      found_search_q <= '0;
+    end else if (restart) begin
+      vote_mask_q    <= '0;
+      vote_count_q   <= '0;
+      left_clean_q   <= '0;
+      found_search_q <= '0;
+    end else begin
+      if (eye_seq_probe_valid && seq_eye_probe_ack) begin
+        vote_mask_q  <= eye_seq_probe_mask;
+        vote_count_q <= '0;
+      end else if (seq_eye_pass_valid && acked_q) begin
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          if (seq_eye_pass[u] && vote_mask_q[u]) begin
+            vote_count_q[u] <= vote_count_q[u] + 4'd1;
+          end
+        end
+      end else if (ctrl_unit_op == EOP_LEFT_EDGE || ctrl_unit_op == EOP_RIGHT_EDGE ||
+                   ctrl_unit_op == EOP_COARSE_RUN) begin
+        vote_mask_q  <= '0;
+        vote_count_q <= '0;
+      end
+
+      if (ctrl_unit_op == EOP_LEFT_START) begin
+        left_clean_q <= left_clean_q | this_pass;
+      end else if (ctrl_unit_op == EOP_LEFT_EDGE) begin
+        for (int u = 0; u < NUM_UNITS; u++) begin
+          if (this_pass[u] && vote_mask_q[u] && vote_count_q[u] <= {2'b00, passes_q[2:1]}) begin
+            left_clean_q[u] <= 1'b0;
+          end
+        end
+      end
+
+      if (ctrl_unit_op == EOP_HALVE) begin
+        found_search_q <= eye_seq_found;
+      end
+    end
+  end
+
+  a_clean_left_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+      eye_seq_done |->
+      eye_seq_found == (found_search_q & ~(first_run_q ? left_clean_q : '0)));
 
   // ---------------------------------------------------------------------
   // EDGES AND CENTRE AGAINST THE CHOSEN RUN OF THE FINDING PASS
@@ -247,41 +323,55 @@ module mrw_eye_search_chk
     end
   end
 
+  // The edges are counted on either side of the split point m, so each lies
+  // between the outer end of its scan and one tap past the counted range.
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
     int step;
     int run_lo;
     int run_hi;
+    int split;
+    int left_limit;
+    int right_limit;
     int left;
     int right;
     int centre;
 
-    assign step   = int'(run_step_q[u]);
-    assign run_lo = linear(run_lo_q[u]);
-    assign run_hi = linear(run_hi_q[u]);
-    assign left   = linear(eye_seq_left[u]);
-    assign right  = linear(eye_seq_right[u]);
-    assign centre = linear(eye_seq_center[u]);
+    assign step        = int'(run_step_q[u]);
+    assign run_lo      = linear(run_lo_q[u]);
+    assign run_hi      = linear(run_hi_q[u]);
+    assign split       = (run_lo + run_hi) / 2;
+    assign left_limit  = (run_lo + min_run_q - 1 < split) ? run_lo + min_run_q - 1 : split;
+    assign right_limit = (run_hi - min_run_q + 1 > split + 1) ? run_hi - min_run_q + 1 : split + 1;
+    assign left        = linear(eye_seq_left[u]);
+    assign right       = linear(eye_seq_right[u]);
+    assign centre      = linear(eye_seq_center[u]);
 
-    a_left_near_run :
+    a_left_in_scan :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
-        left == run_lo || (left <= run_lo && left >= run_lo - step + 1));
+        left >= run_lo - step - min_run_q + 1 && left <= left_limit + 1);
 
-    a_right_near_run :
+    a_right_in_scan :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
-        right == run_hi || (right >= run_hi && right <= run_hi + step - 1));
+        right <= run_hi + step + min_run_q - 1 && right >= right_limit - 1);
 
     a_edge_taps :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
         int'(eye_seq_left[u].tap) < int'(TAPS_PER_UI) &&
-        int'(eye_seq_right[u].tap) < int'(TAPS_PER_UI) && left <= right);
+        int'(eye_seq_right[u].tap) < int'(TAPS_PER_UI) && left <= right + 1);
 
     a_centre_is_midpoint :
     assert property (@(posedge clk) disable iff (!rst_n)
         eye_seq_done && eye_seq_found[u] |->
         centre == (left + right) / 2 && int'(eye_seq_center[u].tap) < int'(TAPS_PER_UI));
+
+    // A first-run search never chooses a run that holds the range start
+    a_first_run_after_fail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eye_seq_done && eye_seq_found[u] && first_run_q && !recenter_q |->
+        run_lo > range_start_q);
 
     a_zero_unfound :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -300,17 +390,21 @@ bind mrw_eye_search mrw_eye_search_chk #(
     .seq_eye_clear        (seq_eye_clear),
     .seq_eye_start        (seq_eye_start),
     .seq_eye_unit_en      (seq_eye_unit_en),
+    .seq_eye_range_start  (seq_eye_range_start),
     .seq_eye_coarse_step  (seq_eye_coarse_step),
+    .seq_eye_min_run      (seq_eye_min_run),
     .seq_eye_points       (seq_eye_points),
     .seq_eye_passes       (seq_eye_passes),
     .seq_eye_rescan       (seq_eye_rescan),
     .seq_eye_recenter     (seq_eye_recenter),
+    .seq_eye_first_run    (seq_eye_first_run),
     .eye_seq_probe_valid  (eye_seq_probe_valid),
     .eye_seq_probe_uniform(eye_seq_probe_uniform),
     .eye_seq_probe_mask   (eye_seq_probe_mask),
     .eye_seq_probe_pos    (eye_seq_probe_pos),
     .seq_eye_probe_ack    (seq_eye_probe_ack),
     .seq_eye_pass_valid   (seq_eye_pass_valid),
+    .seq_eye_pass         (seq_eye_pass),
     .eye_seq_done         (eye_seq_done),
     .eye_seq_found        (eye_seq_found),
     .eye_seq_center       (eye_seq_center),

@@ -25,6 +25,11 @@ import "DPI-C" function void mrw_model_eye_begin_rescan(input int units, input i
                                                         input int coarse_step, input int points,
                                                         input int min_run, input int passes,
                                                         input int rescan);
+import "DPI-C" function void mrw_model_eye_begin_wl(input int units, input int unit_en,
+                                                    input int range_start_word,
+                                                    input int coarse_step, input int points,
+                                                    input int min_run, input int passes,
+                                                    input int rescan, input int first_run);
 import "DPI-C" function void mrw_model_eye_begin_recentre(input int units, input int unit_en,
                                                           input int center[32],
                                                           input int coarse_step, input int min_run,
@@ -35,6 +40,7 @@ import "DPI-C" function void mrw_model_eye_command(input int pass_mask);
 import "DPI-C" function int mrw_model_eye_result(output int center[32]);
 import "DPI-C" function int mrw_model_eye_edges(output int left[32], output int right[32]);
 import "DPI-C" function int mrw_model_eye_pass_index();
+import "DPI-C" function int mrw_model_eye_no_transition();
 
 // VREF GRID
 import "DPI-C" function void mrw_model_vref_begin(input int lanes, input int per_lane,
