@@ -122,3 +122,4 @@ flow-versions:
 	@$(SYN_TOOL) --version
 	@$(EQ_TOOL) --version
 	@$(PNR_TOOL) -version
+include tools/pnr.mk
