@@ -24,7 +24,7 @@ CORNER_wide  := -GNUM_CH=1 -GLANES_PER_CH=4 -GTAPS_PER_UI=256 -GNUM_FSP=2
 
 include tools/flow.mk
 
-.PHONY: all lint test elab synth mutants check-files check-tools versions clean
+.PHONY: all lint test elab synth pnr mutants check-files check-tools versions clean
 
 all: lint test elab
 
@@ -95,6 +95,25 @@ flow-elab flow-elab-macros: check-files
 
 # SYNTHESIS
 synth: check-files flow-synth
+
+# PLACE AND ROUTE
+# The default build is too large to lay out whole, so its units are laid out apart,
+# each at the default parameters, the trim store with its shadow banks on the SRAM
+# macros. A build is the top module, the expected macro count and any parameters.
+# Each runs synthesis, the layout flow, the report check and the equivalence check of
+# the routed netlist, and the builds run one after another. Runs outside CI, and
+# `make -k pnr` goes on to the next build after a failure.
+PNR_BUILDS          ?= safe dfi filter recovery store regs engine driver
+PNR_BUILD_safe      := mrw_safe_state 0
+PNR_BUILD_dfi       := mrw_dfi_ctrl 0
+PNR_BUILD_filter    := mrw_rsp_filter 0
+PNR_BUILD_recovery  := mrw_recovery 0
+PNR_BUILD_store     := mrw_trim_store 2
+PNR_BUILD_regs      := mrw_apb_regs 0
+PNR_BUILD_engine    := mrw_train_engine 0
+PNR_BUILD_driver    := mrw_trim_driver 0
+
+pnr: check-files $(addprefix pnr-,$(PNR_BUILDS))
 
 # FORMAL
 # The SymbiYosys tasks of dv/formal/proofs.txt, one result line each. Any task
