@@ -8,6 +8,7 @@
 PNR_CONFIG     ?= pnr/config.mk
 PNR_SDC        ?= syn/mrw_top.sdc
 PNR_CHECK      ?= pnr/check_reports.py
+PNR_STA        ?= pnr/sta_check.tcl
 PNR_CORES      ?= 3
 PNR_EQ_WALL    ?= 3600
 PNR_DIR         = $(BUILD)/pnr
@@ -33,6 +34,7 @@ check-pnr-tools:
 	@$(call require_tool,$(PNR_TOOL))
 	@$(call require_tool,$(EQ_TOOL))
 	@$(call require_tool,python3)
+	@$(call require_tool,sta)
 	@[ -d "$(FLOW_HOME)/platforms/asap7" ] || { echo "error: no ASAP7 platform under $(FLOW_HOME)" >&2; exit 1; }
 
 # Steps of one build, each timed into times.txt. A failed report check still lets the
@@ -40,7 +42,7 @@ check-pnr-tools:
 pnr-%: check-pnr-tools
 	@[ -n "$(PNR_BUILD_$*)" ] || { echo "error: no PNR_BUILD_$* defined" >&2; exit 1; }
 	rm -rf $(call pnr_dir,$*) && mkdir -p $(call pnr_dir,$*)/synth $(call pnr_res,$*) $(call pnr_dir,$*)/eq/in
-	@echo "pnr: $* = $(PNR_BUILD_$*), RTL $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl || echo ' with changes')" \
+	@echo "pnr: $* = $(PNR_BUILD_$*), RTL at $$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo ' with changes')" \
 	  | tee $(call pnr_dir,$*)/build.txt
 	@echo "synthesis start $$(date -u +%s)" > $(call pnr_dir,$*)/times.txt
 	TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) $(SYN_TOOL) tools/pnr_synth.tcl $(call pnr_dir,$*)/synth $(RTL_F) $(PNR_SDC) \
@@ -57,6 +59,10 @@ pnr-%: check-pnr-tools
 	  SYNTH_NETLIST_FILES=$(call pnr_res,$*)/1_2_yosys.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
 	  -o $(call pnr_res,$*)/1_2_yosys.v -o $(call pnr_res,$*)/1_2_yosys.sdc finish > $(call pnr_dir,$*)/flow.log 2>&1 \
 	  || { tail -40 $(call pnr_dir,$*)/flow.log; exit 1; }
+	@echo "open timer start $$(date -u +%s)" >> $(call pnr_dir,$*)/times.txt
+	PNR_TOP=$(call pnr_top,$*) PNR_NETLIST=$(call pnr_res,$*)/6_final.v PNR_SPEF=$(call pnr_res,$*)/6_final.spef \
+	  PNR_SDC=$(abspath $(PNR_SDC)) PNR_OUT=$(call pnr_dir,$*)/flow/reports/asap7/$*/base/6_sta.rpt \
+	  FLOW_HOME=$(FLOW_HOME) sta -exit $(PNR_STA) > $(call pnr_dir,$*)/sta.log 2>&1 || { tail -20 $(call pnr_dir,$*)/sta.log; exit 1; }
 	@echo "check start $$(date -u +%s)" >> $(call pnr_dir,$*)/times.txt
 	@set +e; python3 $(PNR_CHECK) --reports $(call pnr_dir,$*)/flow/reports/asap7/$*/base \
 	  --logs $(call pnr_dir,$*)/flow/logs/asap7/$*/base --corners "WC BC" --clocks "clk clk_io" \
