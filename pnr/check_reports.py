@@ -76,6 +76,48 @@ def count_violations(path):
     return types
 
 
+# SECOND OPINION OF THE OPEN TIMER
+def read_sta(path, corners):
+    slack = {}
+    ended = False
+    for line in read(path).splitlines():
+        words = line.split()
+        if len(words) == 6 and words[0] == "sta" and words[2] == "setup_wns" and words[4] == "hold_wns":
+            slack[words[1]] = {"setup_wns": number(words[3]), "hold_wns": number(words[5])}
+        elif words == ["end"]:
+            ended = True
+        elif words:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    if not ended:
+        raise ReportError(f"{path} was cut short (no end line)")
+    for corner in corners:
+        if corner not in slack:
+            raise ReportError(f"{path} has no line for corner {corner}")
+    return slack
+
+
+# FAILING PATHS
+# Start, end, slack, corner and kind of every path in the report.
+def read_failing(path):
+    paths = []
+    text = read(path)
+    for block in re.split(r"^(?=Startpoint: )", text, flags=re.MULTILINE):
+        if not block.startswith("Startpoint: "):
+            if block.strip() and "No paths found." not in block:
+                raise ReportError(f"{path}: cannot parse '{block.strip().splitlines()[0]}'")
+            continue
+        start = re.match(r"Startpoint: (\S+)", block)
+        end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE)
+        kind = re.search(r"^Path Type: (min|max)$", block, re.MULTILINE)
+        corner = re.search(r"^Corner: (\S+)$", block, re.MULTILINE)
+        slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((?:VIOLATED|MET)\)$", block, re.MULTILINE)
+        if not (start and end and kind and corner and slack):
+            raise ReportError(f"{path}: cannot parse the path from {start.group(1) if start else '?'}")
+        paths.append((corner.group(1), "setup" if kind.group(1) == "max" else "hold",
+                      number(slack.group(1)), start.group(1), end.group(1)))
+    return paths
+
+
 # CONSTRAINT GAPS
 # Each gap is a warning line with its ports or pins below it, indented.
 def count_constraint_gaps(path):
@@ -117,6 +159,8 @@ def main():
     lines = []
     try:
         figures = read_figures(args.reports / "6_figures.rpt", corners)
+        sta = read_sta(args.reports / "6_sta.rpt", corners)
+        failing = read_failing(args.reports / "6_failing.rpt")
         gaps = count_constraint_gaps(args.reports / "6_constraints.rpt")
         route_drc = count_violations(args.reports / "5_route_drc.rpt")
         final_drc = count_violations(args.reports / "6_drc.rpt")
@@ -163,6 +207,21 @@ def main():
             misses.append(f"negative setup slack at {corner}")
         if slack["hold_wns"] < 0:
             misses.append(f"negative hold slack at {corner}")
+        second = sta[corner]
+        lines.append(f"{corner} open timer: setup WNS {second['setup_wns']:.2f} ps, "
+                     f"hold WNS {second['hold_wns']:.2f} ps")
+        if second["setup_wns"] < 0:
+            misses.append(f"negative setup slack at {corner} by the open timer")
+        if second["hold_wns"] < 0:
+            misses.append(f"negative hold slack at {corner} by the open timer")
+    negative = [c for c in corners
+                if figures["slack"][c]["setup_wns"] < 0 or figures["slack"][c]["hold_wns"] < 0]
+    if negative and not failing:
+        print(f"check_reports: FAILED, negative slack at {' '.join(negative)} but no "
+              "failing path in 6_failing.rpt", file=sys.stderr)
+        return 2
+    for corner, kind, slack_ps, start, end in failing:
+        lines.append(f"failing {kind} {corner} {slack_ps:.2f} ps from {start} to {end}")
     lines.append(f"router DRC violations {route_drc}, on the final layout {final_drc}")
     lines.append(f"unrouted nets {figures['unrouted_nets']} of {figures['signal_nets']}")
     if route_drc or final_drc:

@@ -24,6 +24,11 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# REPAIR
+# Hold is repaired to 10 ps, because extraction after routing and the open timer's
+# second opinion took up to 5 ps from the margin of the last repair.
+export HOLD_SLACK_MARGIN = 10
+
 # HOOKS
 # The reset nets get their buffers in the resize step after global placement. Up to
 # then the recovery and removal checks see one unbuffered net with thousands of

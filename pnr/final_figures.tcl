@@ -9,6 +9,17 @@ foreach corner $::env(CORNERS) {
     [worst_slack -min -corner $corner] [total_negative_slack -min -corner $corner]]
 }
 
+# FAILING PATHS
+# The worst paths of each corner and kind with a negative slack, for the RTL owners.
+set failing_file $::env(REPORTS_DIR)/6_failing.rpt
+file delete $failing_file
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -slack_max 0 -group_path_count 20 \
+      -endpoint_path_count 1 -format full >> $failing_file
+  }
+}
+
 # CONSTRAINTS
 # Every port needs a minimum and a maximum delay, and every register a clock.
 set constraints_file $::env(REPORTS_DIR)/6_constraints.rpt
