@@ -1,0 +1,318 @@
+Layout
+======
+
+We lay the block out on the ASAP7 platform of OpenROAD-flow-scripts, at the
+clock of the specification (1.875 ns) and at both corners of the platform, WC
+(SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C). The router runs the stock flow
+under ``pnr/config.mk`` with the netlist of our own synthesis, and every routed
+netlist is proved equal to its RTL.
+
+The default build has about 115,000 cells, well above the 40,000 cells that we
+lay out in one run on this machine. The smallest top-level build (``NUM_CH =
+1``, ``LANES_PER_CH = 1``, ``TAPS_PER_UI = 32``, ``NUM_FSP = 2``) still has
+67,307 cells after synthesis, because both engines and the trim driver keep
+most of their logic at any channel count. We therefore lay out the units of
+``mrw_top`` one at a time, at the default parameters.
+
+Builds
+------
+
+============ ==================== ===================== =====================
+Build        Top module           Cells after synthesis Copies in ``mrw_top``
+============ ==================== ===================== =====================
+``safe``     ``mrw_safe_state``   217                   1
+``dfi``      ``mrw_dfi_ctrl``     651                   1
+``filter``   ``mrw_rsp_filter``   1,039                 2
+``recovery`` ``mrw_recovery``     1,103                 1
+``store``    ``mrw_trim_store``   1,060 and 2 macros    1
+``regs``     ``mrw_apb_regs``     19,053                1
+``engine``   ``mrw_train_engine`` 25,458                2
+``driver``   ``mrw_trim_driver``  34,604                1
+============ ==================== ===================== =====================
+
+Counting both copies of the engine and of the response filter, these units
+make up 109,682 of the 114,948 cells of the default build (``make synth``).
+The rest, about 5,300 cells, is the lockstep comparator with the state
+signatures, the reset synchronizer and the glue of ``mrw_top``, which no build
+covers. The set holds the deepest logic of the block (the eye search,
+sequencer and divider of the engine), its widest register bank (the active
+bank, decoders and registered trim bus of the driver, which also had the worst
+slack at synthesis) and its only SRAM macros (the shadow banks of the store),
+so the floorplan, the macro halo and the power grid over the macros are laid
+out too. A unit synthesized on its own is not exactly the logic it becomes
+inside ``mrw_top``, where constants and unread outputs at its ports are
+removed.
+
+Constraints
+-----------
+
+Every build reads ``syn/mrw_top.sdc`` as it is. It defines ``clk`` on the clock
+port and a virtual copy, ``clk_io``, for the port budgets. Every input but the
+clock has a minimum and a maximum input delay on ``clk_io`` and every output a
+minimum and a maximum output delay, through ``all_inputs -no_clocks`` and
+``all_outputs``, so a unit's ports are covered without a list of names. The
+only exception is the false path from ``rst_n``, whose reason is given in the
+file. The file names no corner, and ``CORNERS = WC BC`` times it at both.
+
+After routing, the final hook runs ``check_setup`` for ports without a minimum
+or maximum delay, unclocked registers, unconstrained endpoints, loops and
+clocks reaching one register. Any warning fails the build, so a gap in the
+constraints cannot pass unseen.
+
+The unit builds leave three things untimed or timed differently from
+``mrw_top``:
+
+* A unit's ports take the top-level budget of 30% of the period on each side.
+  A path that crosses from one unit into another can use 70% of the period on
+  each side and still pass both builds, so the unit builds do not show that
+  such a path meets the clock. ``make synth`` times those paths in the whole
+  build, with estimated wires.
+* The ``rst_n`` port of a unit stands for the synchronized reset, but its false
+  path was written for the top-level port. The recovery and removal checks of
+  the unit's registers are therefore not timed in the unit builds.
+* ``clk_io`` has no latency, so a port budget counts from the ideal clock edge
+  and not from the clock at the registers. After the clock tree is built,
+  input paths gain the tree's insertion delay for setup and lose it for hold,
+  and output paths do the opposite. The trees of ``regs``, ``engine`` and
+  ``driver`` reach their registers 130 to 185 ps after the clock port at WC.
+
+Settings
+--------
+
+================================== ============ ==============================================
+Variable                           Value        Reason
+================================== ============ ==============================================
+``CORNER``                         ``WC``       library of the steps that read one corner
+``CORNERS``                        ``WC BC``    setup and hold timed at both in every step
+``WC_LIB_FILES``, ``BC_LIB_FILES`` platform     the macro has one Liberty view, read at both
+                                   files and
+                                   the macro
+``ADDITIONAL_LEFS``,               the macro    the shadow banks of the store
+``ADDITIONAL_LIBS``
+``GDS_ALLOW_EMPTY``                ``fake.*``   the macro has no layout
+``MACRO_PLACE_HALO``               ``2 2``
+``CORE_UTILIZATION``               40
+``CORE_ASPECT_RATIO``              1
+``PLACE_DENSITY``                  0.60         the platform's value
+``HOLD_SLACK_MARGIN``              10           see below
+``PRE_FLOORPLAN_TCL``,             recovery and the reset nets are buffered only after global
+``PRE_GLOBAL_PLACE_TCL``           removal      placement
+                                   checks off
+``POST_FINAL_REPORT_TCL``          figures      read by the report check
+================================== ============ ==============================================
+
+The first run of ``recovery`` met every setup check but missed hold at BC by
+0.66 ps on 20 outputs of ``rec_cmd_data``. The open timer read the same layout
+at -4.38 ps. Hold is a matter of the layout, so we set ``HOLD_SLACK_MARGIN``
+to 10 ps, and the second run met hold at both corners by both timers.
+
+Running
+-------
+
+The layout runs outside CI.
+
+.. code-block:: sh
+
+   make pnr                        # every build of PNR_BUILDS, stops at the first failure
+   make -k pnr                     # every build, going on after a failure
+   make pnr-engine                 # one build
+   make pnr PNR_BUILDS="store dfi" # a chosen set
+
+Each build runs synthesis, the flow up to its final report with three cores,
+the open timer, the report check and the equivalence check, in
+``build/pnr/NAME``. The tools and their command lines are described in
+``tools/README.rst``. The builds are defined in the Makefile as the top module,
+the expected macro count and any parameters, so a reduced top-level build is
+one line (``PNR_BUILD_NAME := mrw_top 0 NUM_CH=1 ..``).
+
+Checks
+------
+
+``pnr/check_reports.py`` reads the reports of the final step and fails on a
+missing file, a missing section or a line that it cannot parse. It takes:
+
+* the worst and total negative setup and hold slack at each corner, from the
+  final hook, and checks the worst setup slack against the flow's
+  ``report_worst_slack``;
+* the open timer's worst setup and hold slack at each corner (OpenSTA on the
+  routed netlist with the flow's extracted parasitics);
+* the router's violation report and a second design-rule check of the final
+  layout;
+* the signal nets with two or more pins and no wire;
+* the cells, macros and the area of ``report_design_area``;
+* the clocks and the gaps that ``check_setup`` reports;
+* the failing paths of each corner, with start, end and slack.
+
+A build passes when both timers show no negative setup or hold slack at either
+corner, no net is unrouted, both rule checks are clean, the constraints have no
+gap and the macro count is the expected one.
+
+The equivalence checker compares the routed netlist (``6_final.v``, without
+fillers and taps) with the RTL, the macros at their pins. Registers are
+matched freely, so the resizing and buffering of the flow need no mapping, and
+every power-up state of the netlist must act as one of the RTL. Only a proof
+passes, and a run that ends without an answer fails the build. To see that the
+check can fail, we changed one ``AND2`` of a copy of the engine's routed
+netlist into an ``OR2``, and the checker reported the copy as not equal.
+
+Results
+-------
+
+All eight builds were run by one ``make -k pnr`` on the RTL of commit
+``77ad8e2`` and took 11 minutes 21 seconds on three cores. Every build met
+every check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Area (um2)
+     - WC setup WNS / TNS (ps)
+     - WC hold WNS / TNS (ps)
+     - BC setup WNS / TNS (ps)
+     - BC hold WNS / TNS (ps)
+     - Open timer hold WC / BC (ps)
+     - DRC (router / final)
+     - Unrouted nets
+     - Equivalence
+     - Target
+     - Date
+   * - ``safe``
+     - 459
+     - 59
+     - 933.7 / 0.0
+     - 42.1 / 0.0
+     - 1105.6 / 0.0
+     - 9.5 / 0.0
+     - 42.1 / 5.0
+     - 0 / 0
+     - 0 of 531
+     - pass
+     - ``make pnr``
+     - 2026-12-21
+   * - ``dfi``
+     - 923
+     - 119
+     - 458.1 / 0.0
+     - 56.4 / 0.0
+     - 620.6 / 0.0
+     - 9.3 / 0.0
+     - 58.2 / 3.6
+     - 0 / 0
+     - 0 of 1,028
+     - pass
+     - ``make pnr``
+     - 2026-12-21
+   * - ``filter``
+     - 1,758
+     - 223
+     - 448.4 / 0.0
+     - 23.6 / 0.0
+     - 577.6 / 0.0
+     - 10.3 / 0.0
+     - 31.6 / 5.5
+     - 0 / 0
+     - 0 of 1,938
+     - pass
+     - ``make pnr``
+     - 2026-12-21
+   * - ``recovery``
+     - 1,739
+     - 226
+     - 418.2 / 0.0
+     - 28.1 / 0.0
+     - 568.0 / 0.0
+     - 9.4 / 0.0
+     - 28.6 / 5.1
+     - 0 / 0
+     - 0 of 1,956
+     - pass
+     - ``make pnr``
+     - 2026-12-21
+   * - ``store``
+     - 1,570 + 2 macros
+     - 923
+     - 283.9 / 0.0
+     - 22.7 / 0.0
+     - 500.6 / 0.0
+     - 10.6 / 0.0
+     - 26.0 / 4.2
+     - 0 / 0
+     - 0 of 1,741
+     - pass
+     - ``make pnr``
+     - 2026-12-21
+   * - ``regs``
+     - 22,255
+     - 3,374
+     - 33.5 / 0.0
+     - 32.2 / 0.0
+     - 371.4 / 0.0
+     - 17.4 / 0.0
+     - 32.3 / 16.1
+     - 0 / 0
+     - 0 of 22,451
+     - pass
+     - ``make pnr``
+     - 2026-12-21
+   * - ``engine``
+     - 28,953
+     - 4,189
+     - 117.9 / 0.0
+     - 21.1 / 0.0
+     - 421.2 / 0.0
+     - 18.0 / 0.0
+     - 21.9 / 16.6
+     - 0 / 0
+     - 0 of 30,118
+     - pass
+     - ``make pnr``
+     - 2026-12-21
+   * - ``driver``
+     - 41,573
+     - 5,355
+     - 106.0 / 0.0
+     - 68.1 / 0.0
+     - 563.8 / 0.0
+     - 24.2 / 0.0
+     - 68.2 / 24.7
+     - 0 / 0
+     - 0 of 42,003
+     - pass
+     - ``make pnr``
+     - 2026-12-21
+
+Cells are those of the routed layout, buffers and the clock tree included,
+taps and fillers not. The area is that of ``report_design_area`` (every cell
+but the fillers). WNS is the worst slack, so a positive figure is the margin.
+The second figure of each hold column is the open timer's worst slack.
+
+Known issues
+------------
+
+* The default build and the smallest top-level build are not laid out whole,
+  and the lockstep comparator, the signatures and the glue of ``mrw_top`` are
+  in no build.
+* The unit builds do not time paths that cross units, the recovery and removal
+  checks of the units, or port paths with the clock tree's latency (see
+  Constraints).
+* The open timer reads hold at BC about 5 ps lower than the router on every
+  build. Both are checked, and the repair margin of 10 ps covers the
+  difference in these runs.
+* The platform's FF and SS libraries do not give ``XOR2`` and ``XNOR2`` the
+  same timing groups, and both timers drop the FF groups that the SS cells
+  lack, so BC timing through these cells is not fully that of the FF library.
+* The closest setup path of ``regs`` (33.5 ps at WC) runs straight from the
+  input ``eng_regs_mrt_rd_idx`` to the output ``regs_safe_mrt_ue``, and the
+  closest of ``engine`` (117.9 ps) from ``regs_eng_cfg`` to ``eng_drv_delta``.
+  In ``mrw_top`` both are parts of paths through two or three units, which
+  only ``make synth`` times.
+* ``driver`` has 34,604 cells after synthesis and 41,573 after layout. The
+  flow added 1,651 port buffers (it has 1,348 output bits), 1,272 hold
+  buffers, 148 clock buffers and about 2,500 buffers of its timing and slew
+  repairs.
+* The macro has one Liberty view, so it is timed with the same figures at WC
+  and BC.
+* There is no design-rule deck for ASAP7 beyond the router's own rules, so
+  both rule checks are the router's.
