@@ -32,7 +32,12 @@ set_input_delay -clock clk_io -min $in_min [all_inputs -no_clocks]
 # The reset port only reaches the asynchronous clears of the two synchronizer
 # flops, and its release is resynchronized there, so no path from it is timed.
 # The synchronized reset is a register output and keeps its recovery checks.
-set_false_path -from [get_ports rst_n]
+# A unit laid out on its own has no synchronizer and takes the synchronized
+# reset on its rst_n port, so there the port keeps its delays and the recovery
+# and removal checks of the unit's registers are timed from it.
+if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # OUTPUTS
 set_output_delay -clock clk_io -max $out_max [all_outputs]
