@@ -42,7 +42,8 @@ check-pnr-tools:
 pnr-%: check-pnr-tools
 	@[ -n "$(PNR_BUILD_$*)" ] || { echo "error: no PNR_BUILD_$* defined" >&2; exit 1; }
 	rm -rf $(call pnr_dir,$*) && mkdir -p $(call pnr_dir,$*)/synth $(call pnr_res,$*) $(call pnr_dir,$*)/eq/in
-	@echo "pnr: $* = $(PNR_BUILD_$*), RTL at $$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo ' with changes')" \
+	@echo "pnr: $* = $(PNR_BUILD_$*), RTL at $$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo ' with changes')," \
+	  "repository at $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD || echo ' with changes')" \
 	  | tee $(call pnr_dir,$*)/build.txt
 	@echo "synthesis start $$(date -u +%s)" > $(call pnr_dir,$*)/times.txt
 	TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) $(SYN_TOOL) tools/pnr_synth.tcl $(call pnr_dir,$*)/synth $(RTL_F) $(PNR_SDC) \
