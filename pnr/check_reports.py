@@ -43,7 +43,7 @@ def read_figures(path, corners):
             figures["clocks"] = words[1:]
         elif key == "end" and len(words) == 1:
             ended = True
-        elif key in ("cells", "macros", "physical_cells", "signal_nets", "unrouted_nets",
+        elif key in ("recovery_removal_checks", "cells", "macros", "physical_cells", "signal_nets", "unrouted_nets",
                      "drc_report_lines", "drc_violations") and len(words) == 2:
             figures[key] = int(number(words[1]))
         elif key == "area" and len(words) == 2:
@@ -52,13 +52,15 @@ def read_figures(path, corners):
             raise ReportError(f"{path}: cannot parse '{line}'")
     if not ended:
         raise ReportError(f"{path} was cut short (no end line)")
-    for key in ("clocks", "cells", "macros", "physical_cells", "area", "signal_nets", "unrouted_nets",
+    for key in ("recovery_removal_checks", "clocks", "cells", "macros", "physical_cells", "area", "signal_nets", "unrouted_nets",
                 "drc_report_lines", "drc_violations"):
         if key not in figures:
             raise ReportError(f"{path} has no {key} line")
     for corner in corners:
         if corner not in figures["slack"]:
             raise ReportError(f"{path} has no slack line for corner {corner}")
+    if figures["recovery_removal_checks"] != 1:
+        raise ReportError(f"{path}: the recovery and removal checks were off in the final timing")
     if figures["signal_nets"] == 0:
         raise ReportError(f"{path} counts no signal net")
     return figures

@@ -32,7 +32,11 @@ export HOLD_SLACK_MARGIN = 10
 # HOOKS
 # The reset nets get their buffers in the resize step after global placement. Up to
 # then the recovery and removal checks see one unbuffered net with thousands of
-# loads, so the steps before it time data pins only.
+# loads, so floorplan and global placement time data pins only. The checks are
+# turned on again before each of these steps ends, because the floorplan writes the
+# setting into the SDC that every later step reads.
 export PRE_FLOORPLAN_TCL      = $(PNR_SCRIPTS)/data_pins_only.tcl
+export POST_FLOORPLAN_TCL     = $(PNR_SCRIPTS)/all_pins.tcl
 export PRE_GLOBAL_PLACE_TCL   = $(PNR_SCRIPTS)/data_pins_only.tcl
+export POST_GLOBAL_PLACE_TCL  = $(PNR_SCRIPTS)/all_pins.tcl
 export POST_FINAL_REPORT_TCL  = $(PNR_SCRIPTS)/final_figures.tcl

@@ -3,6 +3,7 @@ set figures_file $::env(REPORTS_DIR)/6_figures.rpt
 set figures [open $figures_file w]
 
 # TIMING AT EACH CORNER
+puts $figures "recovery_removal_checks $::sta_recovery_removal_checks_enabled"
 foreach corner $::env(CORNERS) {
   puts $figures [format "slack %s setup_wns %.2f setup_tns %.2f hold_wns %.2f hold_tns %.2f" $corner \
     [worst_slack -max -corner $corner] [total_negative_slack -max -corner $corner] \
