@@ -52,14 +52,18 @@ clock has a minimum and a maximum input delay on ``clk_io`` and every output a
 minimum and a maximum output delay, through ``all_inputs -no_clocks`` and
 ``all_outputs``, so a unit's ports are covered without a list of names. The
 only exception is the false path from ``rst_n``, whose reason is given in the
-file. The file names no corner, and ``CORNERS = WC BC`` times it at both.
+file, and it applies only where the reset synchronizer is in the design. A unit
+laid out on its own takes the synchronized reset on its ``rst_n`` port, so
+there the port keeps its delays and the recovery and removal checks of the
+unit's registers are timed from it. The file names no corner, and ``CORNERS =
+WC BC`` times it at both.
 
 After routing, the final hook runs ``check_setup`` for ports without a minimum
 or maximum delay, unclocked registers, unconstrained endpoints, loops and
 clocks reaching one register. Any warning fails the build, so a gap in the
 constraints cannot pass unseen.
 
-The unit builds leave three things untimed or timed differently from
+The unit builds leave two things untimed or timed differently from
 ``mrw_top``:
 
 * A unit's ports take the top-level budget of 30% of the period on each side.
@@ -67,9 +71,6 @@ The unit builds leave three things untimed or timed differently from
   each side and still pass both builds, so the unit builds do not show that
   such a path meets the clock. ``make synth`` times those paths in the whole
   build, with estimated wires.
-* The ``rst_n`` port of a unit stands for the synchronized reset, but its false
-  path was written for the top-level port. The recovery and removal checks of
-  the unit's registers are therefore not timed in the unit builds.
 * ``clk_io`` has no latency, so a port budget counts from the ideal clock edge
   and not from the clock at the registers. After the clock tree is built,
   input paths gain the tree's insertion delay for setup and lose it for hold,
@@ -98,13 +99,16 @@ Variable                           Value        Reason
 ``PRE_FLOORPLAN_TCL``,             recovery and the reset nets are buffered only after global
 ``PRE_GLOBAL_PLACE_TCL``           removal      placement
                                    checks off
+``POST_FLOORPLAN_TCL``,            checks on    the floorplan writes the setting into the SDC
+``POST_GLOBAL_PLACE_TCL``                       of every later step
 ``POST_FINAL_REPORT_TCL``          figures      read by the report check
 ================================== ============ ==============================================
 
-The first run of ``recovery`` met every setup check but missed hold at BC by
-0.66 ps on 20 outputs of ``rec_cmd_data``. The open timer read the same layout
-at -4.38 ps. Hold is a matter of the layout, so we set ``HOLD_SLACK_MARGIN``
-to 10 ps, and the second run met hold at both corners by both timers.
+An earlier run of ``recovery`` without the hold margin met every setup check
+but missed hold at BC by 0.66 ps at outputs of ``rec_cmd_data`` (-6.12 ps in
+all), and the open timer read the same layout at -4.38 ps. Hold is a matter of
+the layout, so we set ``HOLD_SLACK_MARGIN`` to 10 ps, and every run in the
+results below had it.
 
 Running
 -------
@@ -140,7 +144,8 @@ missing file, a missing section or a line that it cannot parse. It takes:
   layout;
 * the signal nets with two or more pins and no wire;
 * the cells, macros and the area of ``report_design_area``;
-* the clocks and the gaps that ``check_setup`` reports;
+* the clocks and the gaps that ``check_setup`` reports, and whether the
+  recovery and removal checks were on;
 * the failing paths of each corner, with start, end and slack.
 
 A build passes when both timers show no negative setup or hold slack at either
@@ -294,9 +299,9 @@ Known issues
 * The default build and the smallest top-level build are not laid out whole,
   and the lockstep comparator, the signatures and the glue of ``mrw_top`` are
   in no build.
-* The unit builds do not time paths that cross units, the recovery and removal
-  checks of the units, or port paths with the clock tree's latency (see
-  Constraints).
+* The unit builds do not time paths that cross units, or port paths with the
+  clock tree's latency (see Constraints). The reset of a unit is timed from its
+  port with the budget of an input, not from the synchronizer of ``mrw_top``.
 * The open timer reads hold at BC about 5 ps lower than the router on every
   build. Both are checked, and the repair margin of 10 ps covers the
   difference in these runs.
