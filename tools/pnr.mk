@@ -12,6 +12,7 @@ PNR_STA        ?= pnr/sta_check.tcl
 PNR_CORES      ?= 3
 PNR_EQ_WALL    ?= 3600
 PNR_DIR         = $(BUILD)/pnr
+PNR_INPUTS      = rtl syn pnr tools Makefile
 PNR_EXE         = $(shell command -v $(PNR_TOOL))
 
 PNR_LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -37,13 +38,14 @@ check-pnr-tools:
 	@$(call require_tool,sta)
 	@[ -d "$(FLOW_HOME)/platforms/asap7" ] || { echo "error: no ASAP7 platform under $(FLOW_HOME)" >&2; exit 1; }
 
-# Steps of one build, each timed into times.txt. A failed report check still lets the
+# Steps of one build, each timed into times.txt. The build record tells whether
+# the files that the layout reads differ from the commit it names. A failed report check still lets the
 # equivalence check run, and the target fails at the end.
 pnr-%: check-pnr-tools
 	@[ -n "$(PNR_BUILD_$*)" ] || { echo "error: no PNR_BUILD_$* defined" >&2; exit 1; }
 	rm -rf $(call pnr_dir,$*) && mkdir -p $(call pnr_dir,$*)/synth $(call pnr_res,$*) $(call pnr_dir,$*)/eq/in
 	@echo "pnr: $* = $(PNR_BUILD_$*), RTL at $$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo ' with changes')," \
-	  "repository at $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD || echo ' with changes')" \
+	  "repository at $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- $(PNR_INPUTS) || echo ' with changes')" \
 	  | tee $(call pnr_dir,$*)/build.txt
 	@echo "synthesis start $$(date -u +%s)" > $(call pnr_dir,$*)/times.txt
 	TMPDIR=/tmp FLOW_HOME=$(FLOW_HOME) $(SYN_TOOL) tools/pnr_synth.tcl $(call pnr_dir,$*)/synth $(RTL_F) $(PNR_SDC) \
