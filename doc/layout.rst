@@ -10,8 +10,8 @@ netlist is proved equal to its RTL.
 The default build has about 115,000 cells, well above the 40,000 cells that we
 lay out in one run on this machine. The smallest top-level build (``NUM_CH =
 1``, ``LANES_PER_CH = 1``, ``TAPS_PER_UI = 32``, ``NUM_FSP = 2``) still has
-67,307 cells after synthesis, because both engines and the trim driver keep
-most of their logic at any channel count. We therefore lay out the units of
+67,307 cells after synthesis (the layout builds' synthesis script, run by
+hand at those parameters). We therefore lay out the units of
 ``mrw_top`` one at a time, at the default parameters.
 
 Builds
@@ -31,7 +31,8 @@ Build        Top module           Cells after synthesis Copies in ``mrw_top``
 ============ ==================== ===================== =====================
 
 Counting both copies of the engine and of the response filter, these units
-make up 109,682 of the 114,948 cells of the default build (``make synth``).
+make up 109,682 of the 114,948 cells that ``make synth`` gives for the default
+build in the README.
 The rest, about 5,300 cells, is the lockstep comparator with the state
 signatures, the reset synchronizer and the glue of ``mrw_top``, which no build
 covers. The set holds the deepest logic of the block (the eye search,
