@@ -32,7 +32,7 @@ Build        Top module           Cells after synthesis Copies in ``mrw_top``
 
 Counting both copies of the engine and of the response filter, these units
 make up 109,682 of the 114,948 cells that ``make synth`` gives for the default
-build in the README.
+build (*Morwong-PHY*, section "Results").
 The rest, about 5,300 cells, is the lockstep comparator with the state
 signatures, the reset synchronizer and the glue of ``mrw_top``, which no build
 covers. The set holds the deepest logic of the block (the eye search,
@@ -126,7 +126,7 @@ The layout runs outside CI.
 Each build runs synthesis, the flow up to its final report with three cores,
 the open timer, the report check and the equivalence check, in
 ``build/pnr/NAME``. The tools and their command lines are described in
-``tools/README.rst``. The builds are defined in the Makefile as the top module,
+*Tools*, section "Place and route". The builds are defined in the Makefile as the top module,
 the expected macro count and any parameters, so a reduced top-level build is
 one line (``PNR_BUILD_NAME := mrw_top 0 NUM_CH=1 ..``).
 
@@ -165,8 +165,8 @@ Results
 -------
 
 All eight builds were run by one ``make -k pnr`` on the RTL of commit
-``77ad8e2`` and took 11 minutes 21 seconds on three cores. Every build met
-every check.
+``77ad8e2`` with the layout files of commit ``a5f153e``, and took 13 minutes
+10 seconds on three cores of a shared machine. Every build met every check.
 
 .. list-table::
    :header-rows: 1
@@ -185,106 +185,106 @@ every check.
      - Target
      - Date
    * - ``safe``
-     - 459
-     - 59
-     - 933.7 / 0.0
-     - 42.1 / 0.0
-     - 1105.6 / 0.0
-     - 9.5 / 0.0
-     - 42.1 / 5.0
+     - 456
+     - 58
+     - 932.0 / 0.0
+     - 25.1 / 0.0
+     - 1104.8 / 0.0
+     - 10.5 / 0.0
+     - 25.1 / 5.6
      - 0 / 0
-     - 0 of 531
+     - 0 of 528
      - pass
      - ``make pnr``
      - 2026-12-21
    * - ``dfi``
-     - 923
+     - 924
      - 119
-     - 458.1 / 0.0
-     - 56.4 / 0.0
-     - 620.6 / 0.0
-     - 9.3 / 0.0
-     - 58.2 / 3.6
+     - 458.8 / 0.0
+     - 37.8 / 0.0
+     - 619.1 / 0.0
+     - 9.5 / 0.0
+     - 37.8 / 2.9
      - 0 / 0
-     - 0 of 1,028
+     - 0 of 1,029
      - pass
      - ``make pnr``
      - 2026-12-21
    * - ``filter``
-     - 1,758
-     - 223
-     - 448.4 / 0.0
-     - 23.6 / 0.0
-     - 577.6 / 0.0
-     - 10.3 / 0.0
-     - 31.6 / 5.5
+     - 1,822
+     - 227
+     - 446.6 / 0.0
+     - 25.4 / 0.0
+     - 576.8 / 0.0
+     - 10.7 / 0.0
+     - 32.6 / 6.1
      - 0 / 0
-     - 0 of 1,938
+     - 0 of 2,002
      - pass
      - ``make pnr``
      - 2026-12-21
    * - ``recovery``
      - 1,739
-     - 226
-     - 418.2 / 0.0
-     - 28.1 / 0.0
-     - 568.0 / 0.0
-     - 9.4 / 0.0
-     - 28.6 / 5.1
+     - 227
+     - 419.9 / 0.0
+     - 25.4 / 0.0
+     - 568.2 / 0.0
+     - 10.2 / 0.0
+     - 25.9 / 6.3
      - 0 / 0
      - 0 of 1,956
      - pass
      - ``make pnr``
      - 2026-12-21
    * - ``store``
-     - 1,570 + 2 macros
-     - 923
-     - 283.9 / 0.0
-     - 22.7 / 0.0
-     - 500.6 / 0.0
-     - 10.6 / 0.0
-     - 26.0 / 4.2
+     - 1,578 + 2 macros
+     - 924
+     - 282.2 / 0.0
+     - 24.9 / 0.0
+     - 499.9 / 0.0
+     - 8.4 / 0.0
+     - 25.4 / 0.6
      - 0 / 0
-     - 0 of 1,741
+     - 0 of 1,749
      - pass
      - ``make pnr``
      - 2026-12-21
    * - ``regs``
-     - 22,255
+     - 22,245
      - 3,374
-     - 33.5 / 0.0
-     - 32.2 / 0.0
-     - 371.4 / 0.0
-     - 17.4 / 0.0
-     - 32.3 / 16.1
+     - 32.9 / 0.0
+     - 25.3 / 0.0
+     - 366.1 / 0.0
+     - 17.6 / 0.0
+     - 25.5 / 16.1
      - 0 / 0
-     - 0 of 22,451
+     - 0 of 22,441
      - pass
      - ``make pnr``
      - 2026-12-21
    * - ``engine``
-     - 28,953
-     - 4,189
-     - 117.9 / 0.0
-     - 21.1 / 0.0
-     - 421.2 / 0.0
-     - 18.0 / 0.0
-     - 21.9 / 16.6
+     - 28,995
+     - 4,194
+     - 113.7 / 0.0
+     - 38.1 / 0.0
+     - 422.2 / 0.0
+     - 18.7 / 0.0
+     - 38.0 / 16.9
      - 0 / 0
-     - 0 of 30,118
+     - 0 of 30,160
      - pass
      - ``make pnr``
      - 2026-12-21
    * - ``driver``
-     - 41,573
-     - 5,355
-     - 106.0 / 0.0
-     - 68.1 / 0.0
-     - 563.8 / 0.0
+     - 42,144
+     - 5,384
+     - 97.0 / 0.0
+     - 73.7 / 0.0
+     - 564.2 / 0.0
      - 24.2 / 0.0
-     - 68.2 / 24.7
+     - 78.0 / 24.8
      - 0 / 0
-     - 0 of 42,003
+     - 0 of 42,573
      - pass
      - ``make pnr``
      - 2026-12-21
@@ -303,20 +303,20 @@ Known issues
 * The unit builds do not time paths that cross units, or port paths with the
   clock tree's latency (see Constraints). The reset of a unit is timed from its
   port with the budget of an input, not from the synchronizer of ``mrw_top``.
-* The open timer reads hold at BC about 5 ps lower than the router on every
-  build. Both are checked, and the repair margin of 10 ps covers the
-  difference in these runs.
+* The open timer reads hold at BC up to 8 ps lower than the router. Both are
+  checked, and the repair margin of 10 ps covered the difference in these
+  runs, with 0.6 ps left on ``store``.
 * The platform's FF and SS libraries do not give ``XOR2`` and ``XNOR2`` the
   same timing groups, and both timers drop the FF groups that the SS cells
   lack, so BC timing through these cells is not fully that of the FF library.
-* The closest setup path of ``regs`` (33.5 ps at WC) runs straight from the
-  input ``eng_regs_mrt_rd_idx`` to the output ``regs_safe_mrt_ue``, and the
-  closest of ``engine`` (117.9 ps) from ``regs_eng_cfg`` to ``eng_drv_delta``.
-  In ``mrw_top`` both are parts of paths through two or three units, which
-  only ``make synth`` times.
-* ``driver`` has 34,604 cells after synthesis and 41,573 after layout. The
-  flow added 1,651 port buffers (it has 1,348 output bits), 1,272 hold
-  buffers, 148 clock buffers and about 2,500 buffers of its timing and slew
+* The closest setup path of ``regs`` (32.9 ps at WC) runs straight from the
+  input ``eng_regs_mrt_rd_idx`` to the output ``regs_safe_mrt_ue``, and those
+  of ``engine`` (113.7 ps) and ``driver`` (97.1 ps) end at the outputs
+  ``eng_drv_delta`` and ``drv_store_mir_cw``. In ``mrw_top`` each is part of a
+  path through two or three units, which only ``make synth`` times.
+* ``driver`` has 34,604 cells after synthesis and 42,144 after layout. The
+  flow added 1,651 port buffers (it has 1,348 output bits), 1,362 hold
+  buffers, 143 clock buffers and about 2,900 buffers of its timing and slew
   repairs.
 * The macro has one Liberty view, so it is timed with the same figures at WC
   and BC.
