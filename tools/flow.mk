@@ -122,4 +122,5 @@ flow-versions:
 	@$(SYN_TOOL) --version
 	@$(EQ_TOOL) --version
 	@$(PNR_TOOL) -version
+	@echo "OpenSTA $$(sta -version)"
 include tools/pnr.mk
