@@ -126,9 +126,9 @@ The layout runs outside CI.
 Each build runs synthesis, the flow up to its final report with three cores,
 the open timer, the report check and the equivalence check, in
 ``build/pnr/NAME``. The tools and their command lines are described in
-*Tools*, section "Place and route". The builds are defined in the Makefile as the top module,
-the expected macro count and any parameters, so a reduced top-level build is
-one line (``PNR_BUILD_NAME := mrw_top 0 NUM_CH=1 ..``).
+*Tools*, section "Place and route". The builds are defined in the Makefile as
+the top module, the expected macro count and any parameters, so a reduced
+top-level build is one line (``PNR_BUILD_NAME := mrw_top 0 NUM_CH=1 ..``).
 
 Checks
 ------
@@ -292,7 +292,8 @@ All eight builds were run by one ``make -k pnr`` on the RTL of commit
 Cells are those of the routed layout, buffers and the clock tree included,
 taps and fillers not. The area is that of ``report_design_area`` (every cell
 but the fillers). WNS is the worst slack, so a positive figure is the margin.
-The second figure of each hold column is the open timer's worst slack.
+The open timer's column gives its worst hold slack at each corner, and its
+setup figures are in ``figures.txt`` of each build.
 
 Known issues
 ------------
