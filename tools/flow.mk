@@ -122,6 +122,7 @@ flow-versions:
 	@$(SYN_TOOL) --version
 	@$(EQ_TOOL) --version
 	@$(PNR_TOOL) -version
+	@echo "OpenSTA $$(sta -version)"
 
 # GATE-LEVEL SIMULATION
 # The netlist of flow-synth on the RVT cell models of the ASAP7 platform and the SRAM
@@ -141,3 +142,5 @@ gl-sim-run:
 	  { echo "error: no ASAP7 cell models under $(GL_CELL_DIR)" >&2; exit 1; }
 	$(SIM_TOOL) sim $(GL_SIM_OPTS) -f $(GL_TB_F) $(C_FILES) --top $(TB) --seed $(SEED) \
 	  +TEST=$(NAME) +SEED=$(SEED) $(PLUSARGS) 2>&1 | tee $(LOG)
+
+include tools/pnr.mk
