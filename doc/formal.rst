@@ -125,8 +125,8 @@ Lockstep
 
   The invariant that carries it is that side B's whole state equals side A's
   state of two cycles before, from the cycle in which side B leaves reset.
-  Side A is engine A and filter copy A, side B their copies, and the state is
-  every flop in them. The wrapper keeps a two-deep history of side A's state
+  Side A is engine A, filter copy A and resynchronisation controller A, side
+  B their copies, and the state is every flop in them. The wrapper keeps a two-deep history of side A's state
   and asserts the equality in every cycle. Reset loads the history with side
   A's flops, which hold their reset values then, and the RTL's synchronizer
   keeps side B in reset for two cycles after the release, so the equality
@@ -135,8 +135,9 @@ Lockstep
   delay line it closes at k = 4.
 
   The wrapper does not list the flops. ``dv/formal/side_state.py`` runs inside
-  the proof script on the flattened design, pairs every flop under engine A
-  and filter A with the flop of the same name under engine B and filter B, and
+  the proof script on the flattened design, pairs every flop under engine A,
+  filter A and resynchronisation controller A with the flop of the same name
+  under engine B, filter B and controller B, and
   writes the Yosys commands that connect the wrapper's ``state_a`` and
   ``state_b`` to them in the same order. It stops with an error when a flop
   has no twin of the same type and parameters, when a memory sits in a side,

@@ -2,10 +2,11 @@ Lockstep wrapper
 ================
 
 The lockstep wrapper (``mrw_lockstep``) holds two sides, each with a
-training engine and a response filter (*Response filter*). Side A
-(``u_engine_a`` and ``u_filter_a``) takes its inputs directly and its
-outputs drive the rest of the block. Side B (``u_engine_b`` and
-``u_filter_b``) runs the same work two cycles later, and a registered
+training engine, a response filter (*Response filter*) and the controller
+that resynchronises the filter after a fault clear (``mrw_ls_resync``). Side A
+(``u_engine_a``, ``u_filter_a`` and ``u_resync_a``) takes its inputs directly
+and its outputs drive the rest of the block. Side B (``u_engine_b``,
+``u_filter_b`` and ``u_resync_b``) runs the same work two cycles later, and a registered
 comparator checks that both sides produce the same outputs. Every flop of
 the wrapper is reset by the block reset.
 
@@ -16,9 +17,11 @@ Every engine input except the clock is packed into one vector and shifted
 through two reset flops, and engine B takes the second stage. The filter
 inputs from outside the wrapper (the raw response beats, ``cmd_req_ready``
 of the port, the offer after the recovery multiplexer and the recovery
-unit's hold flag) and the two resynchronisation pulses (see Fault clear)
-form a second vector with its own two reset flops, and filter B takes its
-second stage. Engine B's reset, also used by filter B,
+unit's hold flag) form a second vector with its own two reset flops, and
+filter B takes its second stage. The inputs of the resynchronisation
+controller (the clear pulse, ``ls_safe_mismatch`` and filter A's idle flag and
+offer) form a third, and controller B takes its second stage with engine
+B's abort. Engine B's reset, also used by filter B and controller B,
 is the block reset passed through the reset synchronizer wrapper, so it
 asserts with the block reset and releases two clock edges later. Side B
 therefore sees, two cycles late, exactly the inputs and reset release that
@@ -36,7 +39,7 @@ Side A's outputs are packed in the same order and delayed by two reset
 flops. In cycle t the delayed copy holds side A's outputs of cycle t - 2,
 which are compared with side B's outputs of cycle t.
 
-The outputs are compared in six groups:
+The outputs are compared in seven groups:
 
 ===== ====================================================================
 Group Outputs
@@ -53,10 +56,12 @@ Group Outputs
       its channel and open flag, the filtered beat's valid, channel and last
       flag, ``filt_regs_rsp_err``, ``filt_regs_drain_timeout``,
       ``filt_regs_drain_ch`` and ``filt_ls_idle``
+7     resynchronisation controller: state, flush counter, drain and reset
+      pulses to the filter, clear passed on
 ===== ====================================================================
 
 Each group's bitwise XOR is OR-reduced, so a difference in any number of
-bits is seen, and the six results are registered. The OR of that register
+bits is seen, and the seven results are registered. The OR of that register
 is registered again and leaves the wrapper as ``ls_safe_mismatch``. A
 difference in cycle t therefore shows on ``ls_safe_mismatch`` in cycle t + 2.
 The wrapper's ``eng_ls_signature`` output is side A's signature.
@@ -82,7 +87,10 @@ through the wrapper to the safe-state unit (``ls_safe_clear``). A pulse in
 a cycle with the fault latched (``safe_eng_abort`` high) and
 ``ls_safe_mismatch`` high would only latch the fault again, because the
 filters disagree and nothing but traffic would bring them together. The
-wrapper keeps such a pulse and resynchronises the filters instead:
+wrapper keeps such a pulse and resynchronises the filters instead. Each
+side has its own controller (``mrw_ls_resync``) with these states, and
+each drives its own filter's drain and reset pulses. Controller A acts on the
+cycles below, controller B two cycles later on the same inputs:
 
 ===== ========================= ===============================================================
 State Leaves when               Action
@@ -96,14 +104,17 @@ DRAIN ``filt_ls_idle`` of       ``ls_filt_clear`` to filter A in cycle r, to fil
 FLUSH five cycles after r       ``ls_safe_clear`` in cycle r + 5
 ===== ========================= ===============================================================
 
-Any other clear pulse passes straight through in its own cycle, and a pulse
-outside IDLE is dropped. The flush counter counts filter A's idle cycles in
+Any other clear pulse passes straight through in its own cycle. A pulse
+in DRAIN with the fault latched and ``ls_safe_mismatch`` high starts the
+drain of every channel again and restarts the idle count, and any other
+pulse outside IDLE is dropped. Only controller A's clear reaches the
+safe-state unit. The flush counter counts filter A's idle cycles in
 DRAIN, so r is at least three cycles after filter A's last draining cycle.
-Only filter A is looked at. Filter A drives the port, and an upset of
-filter B (an open FIFO_WR or a stale count that filter A does not have)
-would otherwise keep B busy with nothing on the port to end it, and the
-clear would wait for ever. The reset waits for a cycle with no offer,
-because both copies would forget a command taken in r. A beat in r
+Only filter A is looked at, by both controllers. Filter A drives the
+port, and an upset of filter B (an open FIFO_WR or a stale count that
+filter A does not have) would otherwise keep B busy with nothing on the
+port to end it, and the clear would wait for ever. The reset waits for a
+cycle with no offer, because both copies would forget a command taken in r. A beat in r
 needs no wait, because filter A owes nothing under the fault once it is
 idle, and such a beat is dropped before the reset or after it alike.
 
@@ -122,10 +133,20 @@ Decisions not fixed by the specification
 * The comparator has two register stages, so the detection latency from the
   first differing output is four cycles, as counted in the safe-state
   unit's design note.
-* The resynchronisation state and its counter are kept once, outside the
-  two sides, and are in no signature. An upset there can delay the clear,
-  reset the filters early or clear the fault while the filters still
-  disagree, which latches it again through the comparator.
+* The resynchronisation controller is kept once a side and compared like
+  the rest of the side, so an upset of either copy shows on
+  ``ls_safe_mismatch`` four cycles later. Without the fault latched it
+  latches it. An upset of controller A alone can still reset filter A
+  before the comparator sees it (a flip to DRAIN while filter A is idle
+  resets it after three cycles, owed counts included), and the fault then
+  follows from the controllers' difference as for an engine upset. Under a kept clear, the release of an upset controller meets
+  ``ls_safe_mismatch`` high and the safe-state unit keeps the fault. The
+  clear is then lost and software writes FAULT_CLEAR again, which is
+  resynchronised or passed through as usual.
+* A clear that finds a controller in DRAIN starts the drain again rather
+  than being dropped. An upset that leaves one controller in DRAIN during a
+  job would otherwise hold every later clear until filter A's stale counts
+  were given up, which takes ``STEP_LIMIT`` cycles.
 * An upset that shortens filter A's drain is not covered by filter B. The
   drain then ends early, as in a single filter.
 * A clear is resynchronised only when ``ls_safe_mismatch`` is high in its

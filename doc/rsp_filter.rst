@@ -165,12 +165,13 @@ own traffic needs, never shorter.
 Resynchronisation
 -----------------
 
-Two inputs from the lockstep wrapper (*Lockstep wrapper*) bring the two
-copies back to one state after a fault clear. ``ls_filt_drain_all`` puts
-every channel in the drain in its cycle, as a give-up would, but without
-the time-out pulse. ``ls_filt_clear`` returns every flop of the filter to
-its reset value at the end of its cycle. Copy B receives both two cycles
-after copy A, through the wrapper's filter delay line. ``filt_ls_idle``
+Two inputs from the side's resynchronisation controller (*Lockstep
+wrapper*) bring the two copies back to one state after a fault clear.
+``ls_filt_drain_all`` puts every channel in the drain in its cycle, as a
+give-up would, but without the time-out pulse. ``ls_filt_clear`` returns
+every flop of the filter to its reset value at the end of its cycle. Copy
+B receives both two cycles after copy A from controller B, which runs on
+the wrapper's delayed copy of controller A's inputs. ``filt_ls_idle``
 tells the wrapper that no channel drains, no stale count is left and no
 FIFO_WR waits for the finishing beat (``filt_rec_fin_open`` low). The
 wrapper times the reset by copy A's flag alone. Copy B's flag goes only to

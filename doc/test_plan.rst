@@ -850,15 +850,28 @@ no block reset. A clear that fails is reported, and the block is then reset
 so that the remaining injections still run. The beats consumed during the
 drain are not judged by the model in these tests.
 
-The upset table names 22 state flops, ``drain_events_q`` included, so the
-22-injection lines of ``dv/tests/rsp.txt`` upset each flop once. Its
-19-injection lines leave three flops out in each run. The second copy of the
+The upset table names the 22 state flops of the filter, ``drain_events_q``
+included, and the two of the side's resynchronisation controller
+(``state_q`` and ``flush_count_q``), 24 in all. The 22-injection lines of
+``dv/tests/rsp.txt`` leave two flops out in each run and its 19-injection
+lines five. ``+FILTER_FIRST`` and ``+FILTER_SPAN`` fix the first flop and
+the number taken in turn, and the controller lines take only the two
+controller flops. A controller flip outside a kept clear must bring the
+fault like any other. With ``+RESYNC_UPSET`` a clear that is kept also
+meets a flip of one bit of controller A or B, 1 to 40 cycles after the
+clear. Its fall cycle is then not predicted, and ``FAULT_CLEAR`` is written
+again every 30,000 cycles while the fault stays latched, up to four writes.
+The fault must then fall, hold for 200 cycles and the set point must
+retrain against the model. The second copy of the
 FIFO_WR finish state (``finish_twin_q``) is not in the table, so no
 single-bit upset of it is run. An upset of
 a stale count (for example bit 7 of ``stale_q``) before a handshake under
 the fault holds that handshake's recovery commands until the count is given
 up and drained, about twice the ``STEP_LIMIT`` of 200,000 cycles, which the
-specification allows.
+specification allows. ``fault_filter_a`` seed 7 meets this with bit 0 of
+``live_q`` in a handshake: the recovery MRWs leave 400,014 cycles after the
+upset, past the testbench's 400,000-cycle handshake wait, and the line is an
+expected failure.
 
 Cover points
 ------------

@@ -23,7 +23,8 @@ Module               Holds
 ``mrw_safe_state``   fault latch, cause capture, freeze, default load
 ``mrw_recovery``     training-mode exits and default Vref MRWs after an abort, FIFO_WR finish offer
 ``mrw_rsp_filter``   owed and stale counts, give-up and drain, command hold, open FIFO_WR, one a side
-``mrw_lockstep``     engines A and B, response filters A and B, delay lines, comparator, clear resync
+``mrw_lockstep``     engines A and B, response filters A and B, delay lines, comparator
+``mrw_ls_resync``    fault-clear resynchronisation of one side's filter, one a side
 ``mrw_train_engine`` one training engine
 ``mrw_train_seq``    micro-sequencer, wiring of its control unit and datapath units
 ``mrw_seq_ctrl``     control register, instruction fetch and decode, sequencer state machine
@@ -432,3 +433,22 @@ Port                        Dir Type           Meaning
 ``filt_ls_idle``            out logic          no drain, no stale count, no FIFO_WR waiting for beat 1
 ``filt_ls_signature``       out [63:0]         XOR fold of every filter state flop
 =========================== === ============== ==================================================
+
+``mrw_ls_resync`` is placed twice inside ``mrw_lockstep``, one copy a side
+(``u_resync_a``, ``u_resync_b``). Copy A takes its inputs as they are, copy B
+the same inputs two cycles late. Both follow filter A. The design note is
+*Lockstep wrapper*, section Fault clear. The ports of one copy are:
+
+========================= === ============== ==================================================
+Port                      Dir Type           Meaning
+========================= === ============== ==================================================
+``regs_resync_clear``     in  logic          FAULT_CLEAR pulse of the register file
+``safe_resync_abort``     in  logic          the fault is latched
+``ls_resync_mismatch``    in  logic          the comparator's ``ls_safe_mismatch``
+``filt_resync_idle``      in  logic          ``filt_ls_idle`` of filter A
+``filt_resync_offer``     in  logic          ``filt_cmd_valid`` of filter A
+``resync_filt_drain_all`` out logic          ``ls_filt_drain_all`` of the side's filter
+``resync_filt_clear``     out logic          ``ls_filt_clear`` of the side's filter
+``resync_safe_clear``     out logic          the clear passed on (copy A's is ``ls_safe_clear``)
+``resync_ls_state``       out resync_state_t state and flush counter, compared by the comparator
+========================= === ============== ==================================================

@@ -13,6 +13,7 @@ rtl/mrw_recovery.sv
 rtl/mrw_dfi_ctrl.sv
 rtl/mrw_safe_state.sv
 rtl/mrw_rsp_filter.sv
+rtl/mrw_ls_resync.sv
 rtl/mrw_pattern.sv
 rtl/mrw_eye_ctrl.sv
 rtl/mrw_eye_units.sv

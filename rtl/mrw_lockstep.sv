@@ -98,9 +98,23 @@ module mrw_lockstep
     logic [CH_W-1:0]   rsp_ch;
     logic              rsp_last;
     logic [BEAT_W-1:0] rsp_data;
-    logic              drain_all;
-    logic              clear;
   } filter_in_t;
+
+  // Side B's resynchronisation follows filter A, so an upset of filter B
+  // cannot hold a clear.
+  typedef struct packed {
+    logic clear;
+    logic mismatch;
+    logic idle;
+    logic offer;
+  } resync_in_t;
+
+  typedef struct packed {
+    logic          drain_all;
+    logic          clear;
+    logic          safe_clear;
+    resync_state_t state;
+  } resync_out_t;
 
   typedef struct packed {
     logic              valid;
@@ -167,23 +181,13 @@ module mrw_lockstep
     out_mrt_t    mrt;
     out_dfi_t    dfi;
     filter_out_t filter;
+    resync_out_t resync;
     logic [63:0] signature;  // engine and filter folds
   } side_out_t;
 
-  localparam int unsigned NUM_GROUPS = 6;
+  localparam int unsigned NUM_GROUPS = 7;
   localparam int unsigned PRIME_W = 2;
   localparam logic [PRIME_W-1:0] PRIME_CYCLES = 2'd2;  // delay-line depth
-  localparam int unsigned FLUSH_W = 3;
-  // B's clear two cycles late, then the comparator's two register stages
-  localparam logic [FLUSH_W-1:0] FLUSH_CYCLES = 3'd5;
-  // filter A idle cycles before the reset, the earlier two counted here
-  localparam logic [FLUSH_W-1:0] IDLE_CYCLES = 3'd2;
-
-  typedef enum logic [1:0] {
-    RESYNC_IDLE  = 2'd0,
-    RESYNC_DRAIN = 2'd1,
-    RESYNC_FLUSH = 2'd2
-  } resync_e;
 
   // ENGINE B RESET, TWO CYCLES LATE
   logic rst_n_engine_b;
@@ -227,70 +231,64 @@ module mrw_lockstep
   // A clear that meets a lockstep difference under the fault would only
   // latch it again. It is kept back while every channel drains, both
   // filters are reset two cycles apart, and the comparator has flushed.
-  // The reset waits on filter A and the port only. Filter A drives the port,
-  // and an upset in filter B must not hold the clear for ever.
-  filter_out_t               filter_out_a;
-  filter_out_t               filter_out_b;
-  logic                      mismatch_q;
-  resync_e                   resync_state_q;
-  resync_e                   resync_state_d;
-  logic        [FLUSH_W-1:0] flush_count_q;
-  logic        [FLUSH_W-1:0] flush_count_d;
-  logic                      resync_drain_all;
-  logic                      resync_clear;
-  logic                      resync_release;
+  // Each side has its own controller, timed by filter A and the port only.
+  // Filter A drives the port, and an upset in filter B must not hold the
+  // clear for ever.
+  filter_out_t filter_out_a;
+  filter_out_t filter_out_b;
+  logic        mismatch_q;
+  resync_in_t  resync_in_a;
+  resync_in_t  resync_in_d1_q;
+  resync_in_t  resync_in_d2_q;
+  resync_out_t resync_out_a;
+  resync_out_t resync_out_b;
 
-  assign resync_drain_all = (resync_state_q == RESYNC_IDLE) && regs_ls_clear && safe_eng_abort &&
-      mismatch_q;
-  // filter A idle in this and the two cycles before, and nothing on offer
-  assign resync_clear = (resync_state_q == RESYNC_DRAIN) && filter_out_a.idle &&
-      (flush_count_q == IDLE_CYCLES) && !filter_out_a.cmd_valid;
-  assign resync_release = (resync_state_q == RESYNC_FLUSH) && (flush_count_q == FLUSH_CYCLES);
-
-  always_comb begin
-    resync_state_d = resync_state_q;
-    flush_count_d  = '0;
-    unique case (resync_state_q)
-      RESYNC_IDLE: begin
-        if (resync_drain_all) begin
-          resync_state_d = RESYNC_DRAIN;
-        end
-      end
-      RESYNC_DRAIN: begin
-        if (resync_clear) begin
-          resync_state_d = RESYNC_FLUSH;
-          flush_count_d  = FLUSH_W'(1);
-        end else if (filter_out_a.idle && flush_count_q != IDLE_CYCLES) begin
-          flush_count_d = flush_count_q + FLUSH_W'(1);
-        end else if (filter_out_a.idle) begin
-          flush_count_d = IDLE_CYCLES;
-        end
-      end
-      RESYNC_FLUSH: begin
-        flush_count_d = flush_count_q + FLUSH_W'(1);
-        if (resync_release) begin
-          resync_state_d = RESYNC_IDLE;
-          flush_count_d  = '0;
-        end
-      end
-      default: begin
-        resync_state_d = RESYNC_IDLE;
-      end
-    endcase
-  end
+  assign resync_in_a = '{
+          clear: regs_ls_clear,
+          mismatch: mismatch_q,
+          idle: filter_out_a.idle,
+          offer: filter_out_a.cmd_valid
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      resync_state_q <= RESYNC_IDLE;
-      flush_count_q  <= '0;
+      resync_in_d1_q <= '0;
+      resync_in_d2_q <= '0;
     end else begin
-      resync_state_q <= resync_state_d;
-      flush_count_q  <= flush_count_d;
+      resync_in_d1_q <= resync_in_a;
+      resync_in_d2_q <= resync_in_d1_q;
     end
   end
 
-  assign ls_safe_clear = resync_release ||
-      ((resync_state_q == RESYNC_IDLE) && regs_ls_clear && !resync_drain_all);
+  mrw_ls_resync u_resync_a (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_resync_clear    (resync_in_a.clear),
+      .safe_resync_abort    (engine_in_a.safe_abort),
+      .ls_resync_mismatch   (resync_in_a.mismatch),
+      .filt_resync_idle     (resync_in_a.idle),
+      .filt_resync_offer    (resync_in_a.offer),
+      .resync_filt_drain_all(resync_out_a.drain_all),
+      .resync_filt_clear    (resync_out_a.clear),
+      .resync_safe_clear    (resync_out_a.safe_clear),
+      .resync_ls_state      (resync_out_a.state)
+  );
+
+  mrw_ls_resync u_resync_b (
+      .clk                  (clk),
+      .rst_n                (rst_n_engine_b),
+      .regs_resync_clear    (resync_in_d2_q.clear),
+      .safe_resync_abort    (engine_in_d2_q.safe_abort),
+      .ls_resync_mismatch   (resync_in_d2_q.mismatch),
+      .filt_resync_idle     (resync_in_d2_q.idle),
+      .filt_resync_offer    (resync_in_d2_q.offer),
+      .resync_filt_drain_all(resync_out_b.drain_all),
+      .resync_filt_clear    (resync_out_b.clear),
+      .resync_safe_clear    (resync_out_b.safe_clear),
+      .resync_ls_state      (resync_out_b.state)
+  );
+
+  assign ls_safe_clear = resync_out_a.safe_clear;
 
   // filter inputs from outside the wrapper
   filter_in_t filter_in_a;
@@ -307,9 +305,7 @@ module mrw_lockstep
           rsp_valid: cmd_rsp_valid,
           rsp_ch: cmd_rsp_ch,
           rsp_last: cmd_rsp_last,
-          rsp_data: cmd_rsp_data,
-          drain_all: resync_drain_all,
-          clear: resync_clear
+          rsp_data: cmd_rsp_data
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -450,8 +446,8 @@ module mrw_lockstep
       .filt_regs_rsp_err      (filter_out_a.rsp_err),
       .filt_regs_drain_timeout(filter_out_a.drain_timeout),
       .filt_regs_drain_ch     (filter_out_a.drain_ch),
-      .ls_filt_drain_all      (filter_in_a.drain_all),
-      .ls_filt_clear          (filter_in_a.clear),
+      .ls_filt_drain_all      (resync_out_a.drain_all),
+      .ls_filt_clear          (resync_out_a.clear),
       .filt_ls_idle           (filter_out_a.idle),
       .filt_ls_signature      (filter_signature_a)
   );
@@ -490,8 +486,8 @@ module mrw_lockstep
       .filt_regs_rsp_err      (filter_out_b.rsp_err),
       .filt_regs_drain_timeout(filter_out_b.drain_timeout),
       .filt_regs_drain_ch     (filter_out_b.drain_ch),
-      .ls_filt_drain_all      (filter_in_d2_q.drain_all),
-      .ls_filt_clear          (filter_in_d2_q.clear),
+      .ls_filt_drain_all      (resync_out_b.drain_all),
+      .ls_filt_clear          (resync_out_b.clear),
       .filt_ls_idle           (filter_out_b.idle),
       .filt_ls_signature      (filter_signature_b)
   );
@@ -513,6 +509,7 @@ module mrw_lockstep
           mrt: engine_out_a.mrt,
           dfi: engine_out_a.dfi,
           filter: filter_out_a,
+          resync: resync_out_a,
           signature: engine_out_a.signature ^ filter_signature_a
       };
 
@@ -522,6 +519,7 @@ module mrw_lockstep
           mrt: engine_out_b.mrt,
           dfi: engine_out_b.dfi,
           filter: filter_out_b,
+          resync: resync_out_b,
           signature: engine_out_b.signature ^ filter_signature_b
       };
 
@@ -566,6 +564,7 @@ module mrw_lockstep
     |side_diff.mrt,
     |side_diff.dfi,
     |side_diff.filter,
+    |side_diff.resync,
     |side_diff.signature
   };
 

@@ -364,6 +364,20 @@ package mrw_pkg;
     logic [SLOT_W-1:0]  index;
   } ue_report_t;
 
+  // Fault clear resynchronisation of the response filters
+  localparam int unsigned RESYNC_COUNT_W  = 3;
+
+  typedef enum logic [1:0] {
+    RESYNC_IDLE   = 2'd0,
+    RESYNC_DRAIN  = 2'd1,
+    RESYNC_FLUSH  = 2'd2
+  } resync_e;
+
+  typedef struct packed {
+    resync_e                   state;
+    logic [RESYNC_COUNT_W-1:0] flush_count;
+  } resync_state_t;
+
   // ---------------------------------------------------------------------
   // REGISTER MAP, BYTE ADDRESSES
   // ---------------------------------------------------------------------

@@ -114,11 +114,11 @@ module mrw_cmd_chk
   // channels then drain: every beat is consumed and reported, no command is
   // counted or newly offered, until STEP_LIMIT cycles pass with no beat or
   // taken command on a draining channel.
-  int                owed_q          [NUM_CH];
-  int                stale_q         [NUM_CH];
-  bit                in_rsp_q        [NUM_CH];
-  bit                rsp_live_q      [NUM_CH];
-  bit                rsp_drop_q      [NUM_CH];
+  int                owed_q                                                     [NUM_CH];
+  int                stale_q                                                    [NUM_CH];
+  bit                in_rsp_q                                                   [NUM_CH];
+  bit                rsp_live_q                                                 [NUM_CH];
+  bit                rsp_drop_q                                                 [NUM_CH];
   bit                beat_pass_q;
   bit                beat_drop_q;
   bit                abort_q;
@@ -363,7 +363,7 @@ bind mrw_top mrw_cmd_chk #(
     .eng_dfi_job_done  (eng_dfi_job_done),
     .eng_dfi_job_status(eng_dfi_job_status),
     .step_limit        (regs_eng_cfg.step_limit),
-    .drain_all         (u_lockstep.resync_drain_all),
-    .filter_clear      (u_lockstep.resync_clear),
+    .drain_all         (u_lockstep.u_resync_a.resync_filt_drain_all),
+    .filter_clear      (u_lockstep.u_resync_a.resync_filt_clear),
     .fault_injected    (u_lockstep_chk.fault_injected)
 );

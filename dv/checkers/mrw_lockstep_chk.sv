@@ -50,9 +50,12 @@ module mrw_lockstep_chk
 
   // A test that upsets an engine sets this bit, by plusarg or by a hierarchical write.
   logic fault_injected;
+  // A test that upsets a resynchronisation controller sets this bit the same way.
+  logic resync_upset;
 
   initial begin
     fault_injected = $test$plusargs("mrw_fault_inject") != 0;
+    resync_upset   = 1'b0;
   end
 
   // CAUSES
@@ -119,12 +122,14 @@ module mrw_lockstep_chk
   else $error("FAULT_CLEAR not passed on although the filters agree");
 
   a_resync_reset_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
+  assert property (@(posedge clk) disable iff (!rst_n_sync || resync_upset)
       resync_clear |-> safe_fault && !cmd_req_valid)
   else $error("filters reset with the fault clear or with a command on offer");
 
+  // An upset controller can reset filter A on its own, and the comparator
+  // then keeps the fault, which the test checks instead.
   a_resync_release_clean :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
+  assert property (@(posedge clk) disable iff (!rst_n_sync || resync_upset)
       resync_clear |-> ##5 ls_safe_clear && !ls_safe_mismatch)
   else $error("filters still disagree when the kept FAULT_CLEAR is passed on");
 
@@ -179,8 +184,8 @@ bind mrw_top mrw_lockstep_chk #(
     .regs_safe_dflt_ue   (regs_safe_dflt_ue),
     .regs_ls_clear       (regs_safe_clear),
     .ls_safe_clear       (ls_safe_clear),
-    .resync_clear        (u_lockstep.resync_clear),
-    .resync_busy         (|u_lockstep.resync_state_q),
+    .resync_clear        (u_lockstep.u_resync_a.resync_filt_clear),
+    .resync_busy         (|u_lockstep.u_resync_a.state_q),
     .cmd_req_valid       (cmd_req_valid),
     .cmd_rsp_valid       (cmd_rsp_valid),
     .safe_fault          (safe_fault),

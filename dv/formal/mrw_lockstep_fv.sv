@@ -36,8 +36,9 @@ module mrw_lockstep_fv
     input logic       [ LANES-1:0] phy_gate_late,
 
     // The proof script takes these two out of the port list and connects state_a to
-    // every flop of engine A and filter copy A, state_b to the flop of the same name
-    // in side B. Left as inputs, they are free and the equality fails.
+    // every flop of engine A, filter copy A and resynchronisation controller A, state_b
+    // to the flop of the same name in side B. Left as inputs, they are free and the
+    // equality fails.
     input logic [STATE_W-1:0] state_a,
     input logic [STATE_W-1:0] state_b
 );

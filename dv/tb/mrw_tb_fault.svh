@@ -4,8 +4,10 @@
 // ---------------------------------------------------------------------
 // RESPONSE FILTER UPSETS
 // ---------------------------------------------------------------------
-// Written by hand from the filter's state flops, one copy on each side of the lockstep
-localparam int FX_FILTER_VARS = 22;
+// Written by hand from the filter's state flops, one copy on each side of the lockstep, and
+// the flops of the side's resynchronisation controller (the last two)
+localparam int FX_FILTER_VARS = 24;
+localparam int FX_RESYNC_FIRST = 22;
 
 function automatic string fx_filter_name(int index);
   case (index)
@@ -30,7 +32,9 @@ function automatic string fx_filter_name(int index);
     18: return "fin_valid_q";
     19: return "drain_q";
     20: return "quiet_left_q";
-    default: return "drain_events_q";
+    21: return "drain_events_q";
+    22: return "resync state_q";
+    default: return "resync flush_count_q";
   endcase
 endfunction
 
@@ -59,7 +63,9 @@ function automatic int fx_filter_width(int index);
     18: return `FX_FILTER_WIDTH(fin_valid_q);
     19: return `FX_FILTER_WIDTH(drain_q);
     20: return `FX_FILTER_WIDTH(quiet_left_q);
-    default: return `FX_FILTER_WIDTH(drain_events_q);
+    21: return `FX_FILTER_WIDTH(drain_events_q);
+    22: return $bits(dut.u_lockstep.u_resync_a.state_q);
+    default: return $bits(dut.u_lockstep.u_resync_a.flush_count_q);
   endcase
 endfunction
 
@@ -71,7 +77,7 @@ endfunction
       $bits(dut.u_lockstep.copy.name)'(dut.u_lockstep.copy.name) ^ \
       ($bits(dut.u_lockstep.copy.name)'(1) << bit_index))
 
-`define FX_FILTER_CASE(copy) \
+`define FX_FILTER_CASE(copy, resync) \
   case (index) \
     0: `FX_FILTER_FLIP(copy, abort_q); \
     1: `FX_FILTER_FLIP(copy, offer_on_port_q); \
@@ -94,14 +100,16 @@ endfunction
     18: `FX_FILTER_FLIP(copy, fin_valid_q); \
     19: `FX_FILTER_FLIP(copy, drain_q); \
     20: `FX_FILTER_FLIP(copy, quiet_left_q); \
-    default: `FX_FILTER_FLIP(copy, drain_events_q); \
+    21: `FX_FILTER_FLIP(copy, drain_events_q); \
+    22: `FX_FILTER_FLIP(resync, state_q); \
+    default: `FX_FILTER_FLIP(resync, flush_count_q); \
   endcase
 
 task automatic fx_filter_upset(input int copy, input int index, input int bit_index);
   if (copy == 0) begin
-    `FX_FILTER_CASE(u_filter_a)
+    `FX_FILTER_CASE(u_filter_a, u_resync_a)
   end else begin
-    `FX_FILTER_CASE(u_filter_b)
+    `FX_FILTER_CASE(u_filter_b, u_resync_b)
   end
 endtask
 
@@ -196,6 +204,8 @@ bit fx_dflt_bad[NUM_FSP][NUM_KINDS];
 
 // Filter flops upset in turn instead of engine flops
 bit fx_filter_only;
+int fx_filter_base;  // first filter flop, +FILTER_FIRST or random
+int fx_filter_span;  // filter flops taken in turn from the first, +FILTER_SPAN or all
 int fx_filter_next;
 int fx_filter_last;  // index of the filter flop upset last
 
@@ -215,6 +225,8 @@ bit fx_running;
 initial begin
   fx_running     = 0;
   fx_filter_only = 0;
+  fx_filter_base = 0;
+  fx_filter_span = FX_FILTER_VARS;
   fx_filter_next = 0;
   fx_filter_last = 0;
   fx_state       = 0;
@@ -486,7 +498,7 @@ task automatic fx_upset(int engine, string phase, int cand0, int cand1);
   int index;
   int bit_index;
   if (fx_filter_only) begin
-    index = UPSET_VARS + fx_filter_next % FX_FILTER_VARS;
+    index = UPSET_VARS + (fx_filter_base + fx_filter_next % fx_filter_span) % FX_FILTER_VARS;
     fx_filter_next++;
   end else begin
     index = $urandom_range(UPSET_VARS - 1);
@@ -512,6 +524,7 @@ task automatic fx_upset(int engine, string phase, int cand0, int cand1);
     // first difference and the 64-cycle bound counts from it
     // The command checker models the port, which filter A drives wrongly until the safe state
     if (engine == 0) $assertoff(0, dut.u_cmd_chk);
+    if (index - UPSET_VARS >= FX_RESYNC_FIRST) dut.u_lockstep_chk.resync_upset = 1'b1;
     fx_filter_upset(engine, index - UPSET_VARS, bit_index);
     fx_filter_last  = index - UPSET_VARS;
     fx_detect_cycle = cycle;
@@ -813,6 +826,10 @@ endtask
 // STEP_LIMIT of the active set point (L) is lowered for the clear, so the drain is short.
 // A stale count of filter A after the drain is not followed, because no command with response
 // beats is taken around these clears.
+// After an upset of a resynchronisation controller the fall cycle is not predicted. The clear
+// is written again, as software would, while the fault stays latched, up to FX_CLEAR_TRIES
+// times, and the fault must then fall and hold like any other.
+localparam int FX_CLEAR_TRIES = 4;
 localparam int FX_CLEAR_HOLD = 200;  // cycles the fault must stay clear before the retrain
 localparam int FX_RESYNC_LIMIT = 1500;
 
@@ -861,6 +878,24 @@ initial begin
   fx_rs_fifo_open = 0;
 end
 
+// One bit of a resynchronisation controller flipped while the clear is kept, in side A or B
+task automatic fx_resync_upset();
+  int side;
+  int index;
+  int bit_index;
+  side  = $urandom_range(1);
+  index = FX_RESYNC_FIRST + $urandom_range(1);
+  repeat ($urandom_range(40, 1)) @(posedge clk);
+  #2;
+  if (fx_rs_fall >= 0) return;
+  bit_index = $urandom_range(fx_filter_width(index) - 1);
+  $display("[%0d] upset of filter %s %s bit %0d during the kept clear, state %0d", cycle,
+           side == 0 ? "A" : "B", fx_filter_name(index), bit_index,
+           side == 0 ? dut.u_lockstep.u_resync_a.state_q : dut.u_lockstep.u_resync_b.state_q);
+  dut.u_lockstep_chk.resync_upset = 1'b1;
+  fx_filter_upset(side, index, bit_index);
+endtask
+
 task automatic fx_filter_restart(int f);
   int          active;
   longint      expected;
@@ -879,8 +914,17 @@ task automatic fx_filter_restart(int f);
   fx_rs_fall  = -1;
   fx_rs_armed = 1;
   apb_write(REG_COMMAND, 32'h1);
+  if (fx_rs_resync && $test$plusargs("RESYNC_UPSET")) fx_resync_upset();
   start = cycle;
   while (fx_rs_fall < 0 && cycle - start < 20 * FX_RESYNC_LIMIT) @(posedge clk);
+  if (dut.u_lockstep_chk.resync_upset) begin
+    for (int t = 1; t < FX_CLEAR_TRIES && fx_rs_fall < 0; t++) begin
+      $display("[%0d] FAULT_CLEAR written again after the controller upset", cycle);
+      apb_write(REG_COMMAND, 32'h1);
+      start = cycle;
+      while (fx_rs_fall < 0 && cycle - start < 20 * FX_RESYNC_LIMIT) @(posedge clk);
+    end
+  end
   fx_rs_armed = 0;
   $asserton(0, dut.u_lockstep.u_engine_a);
   $asserton(0, dut.u_lockstep.u_engine_b);
@@ -892,7 +936,9 @@ task automatic fx_filter_restart(int f);
     $display("[%0d] FAULT_CLEAR in cycle %0d, %0s, fault low from %0d, expected %0d", cycle,
              fx_rs_w, fx_rs_resync ? $sformatf("copies apart, drain through %0d, reset in %0d",
              fx_rs_e + FX_RESYNC_LIMIT, fx_rs_r) : "copies in agreement", fx_rs_fall, expected);
-    if (fx_rs_fall != expected)
+    if (dut.u_lockstep_chk.resync_upset && fx_rs_resync)
+      $display("[%0d] fall cycle not predicted after a controller upset", cycle);
+    else if (fx_rs_fall != expected)
       fail($sformatf("fault low from cycle %0d after FAULT_CLEAR in %0d (%0s), expected %0d",
                      fx_rs_fall, fx_rs_w, fx_rs_resync ? "resynchronised" : "immediate",
                      expected));
@@ -913,6 +959,7 @@ task automatic fx_filter_restart(int f);
     mrw_model_reg_reset();
     fault_expected = 0;
     dut.u_lockstep_chk.fault_injected = 1'b0;
+    dut.u_lockstep_chk.resync_upset   = 1'b0;
     $asserton(0, dut.u_cmd_chk);
     fx_setup(NUM_FSP);
     fx_cmd_mark = 0;
@@ -927,6 +974,7 @@ task automatic fx_filter_restart(int f);
   q_wr.delete();
   q_gate.delete();
   fx_cmd_mark = 0;
+  dut.u_lockstep_chk.resync_upset = 1'b0;
   $asserton(0, dut.u_cmd_chk);
   fx_train(f, 0, 32'h0);
   dut.u_lockstep_chk.fault_injected = 1'b0;
@@ -1648,7 +1696,10 @@ initial begin
       "fault_engine_b": test_fault_engine(1);
       "fault_filter_a", "fault_filter_b": begin
         fx_filter_only = 1;
-        fx_filter_next = $urandom_range(FX_FILTER_VARS - 1);
+        if (!$value$plusargs("FILTER_FIRST=%d", fx_filter_base))
+          fx_filter_base = $urandom_range(FX_FILTER_VARS - 1);
+        if (!$value$plusargs("FILTER_SPAN=%d", fx_filter_span)) fx_filter_span = FX_FILTER_VARS;
+        fx_filter_next = 0;
         test_fault_engine(fx_test == "fault_filter_b");
       end
       "fault_filter_b_open": test_fault_filter_b_open();
