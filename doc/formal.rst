@@ -195,13 +195,44 @@ Assumptions
 * Delta proof: engine steps are within -4 to +4. Delay words whose tap field
   is not below ``T`` are not checked, because only an illegal write makes
   them. Bulk codewords are free, uncorrectable ones included.
-* Lockstep proof: every undefined value of the RTL (an ``x``, such as a read
-  past the end of an array) is tied to zero. Left free, such a value is drawn
-  anew in each copy, and the induction found a state in which one channel
-  index past ``NUM_CH`` (``grant_lost[job_idx]`` in the drift tracker) gave
-  the two sides different values. One netlist resolves an ``x`` the same way
-  in both copies, so the proof holds for a netlist in which every ``x``
-  becomes zero, which is narrower than the RTL's meaning.
+* Lockstep proof: every undefined value of the netlist is free
+  (``setundef -undriven -anyseq``), drawn anew in every cycle and apart in each
+  side. No undefined value is tied.
+
+Index ranges
+------------
+
+A read past the end of an array is undefined in the RTL, so every index that
+can pass its array's range at some parameter setting is held in range. We
+linted the default build and the four corners (min, max, odd, wide) in the
+flop and the macro build with Verilator ``-Wall`` and slang. Neither warns,
+because every index is exactly as wide as its array needs, and the overrun
+only appears where the array size is not a power of two or is 1. We then
+listed, from slang's AST of each of the ten builds, every element select
+whose index is a signal with more values than the array has entries, and
+read the index expressions built from loop variables by hand.
+
+==================================== ===================== =====================================
+Index                                Passes the end        Held in range by
+==================================== ===================== =====================================
+``grant_lost[job_idx]``,             channel field past    ``grant_lost`` has an entry for every
+``grant_lost[conv_idx]`` (drift      ``NUM_CH - 1`` at     index value, those past ``NUM_CH - 1``
+tracker)                             ``NUM_CH`` 1 and 3    never set
+``eye_seq_found[walk_q]`` and the    count past the last   ``walk_unit``, the count held at the
+edges (Vref search)                  unit at 24 units      last unit
+``mem[ram_addr]`` (RAM wrapper,      address past          an address past the end drops its
+flop array)                          ``DEPTH - 1`` at 480  write and reads zero
+                                     words
+==================================== ===================== =====================================
+
+Only an upset or a state no legal sequence reaches makes the first two pass
+their range, so none of the three changes the behaviour of a reachable
+state. The remaining selects that the listing names take their index from
+a priority search over the array's own entries (``job_pick`` in the drift
+tracker, ``pick_lane`` of its lane operations, ``walk_unit`` of the
+sequencer's unit walk and ``write_unit`` of its issue unit), so the value
+is always in range. Indexed part selects (``+:``) all take a loop variable
+inside a constant bound.
 
 Known issues
 ------------
@@ -220,9 +251,14 @@ Known issues
   Before the poison flags, k-induction with k = 4 failed in the induction
   step for the decode and delta wrappers. On the current driver both close at
   k = 2, the decode wrapper with the two invariants above.
-* The lockstep proof ties undefined values to zero (see the assumptions).
-  With them free, a bounded run from reset passed to 14 steps, but the
-  induction does not close.
+* The lockstep proof once tied undefined values to zero. With them free,
+  the induction found a state in which a channel index past ``NUM_CH``
+  (``grant_lost[job_idx]`` in the drift tracker) read past the end of its
+  array and the two sides drew different values. Every index that can pass
+  its array's range at some parameter setting is now held in range in the
+  RTL (see Index ranges), and the proof closes with undefined values free.
+  On the tracker as it was, with undefined values free, the induction still
+  fails, so the free values are seen by the solver.
 * The whole-state equality of the lockstep proof has no simulation twin. The
   checker would need the list of every flop of both sides, which only the
   proof script builds. Simulation checks the comparator output

@@ -42,6 +42,7 @@ module mrw_drift_track
   localparam int unsigned NUM_LANES = NUM_CH * LANES_PER_CH;
   localparam int unsigned LANE_IDX_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
   localparam int unsigned CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int unsigned CH_SLOTS = 1 << CH_IDX_W;  // every job or conversion index in range
 
   // ---------------------------------------------------------------------
   // GATE TRACKING
@@ -215,7 +216,7 @@ module mrw_drift_track
   logic [15:0] interval_len;
   logic interval_end;
   logic [UPD_CNT_W:0] grant_limit;
-  logic [NUM_CH-1:0] grant_lost;
+  logic [CH_SLOTS-1:0] grant_lost;
   logic [NUM_CH-1:0] request_held;
   logic [NUM_CH-1:0] write_pending;
   logic [NUM_CH-1:0] gate_pending;
@@ -254,7 +255,9 @@ module mrw_drift_track
 
   // PER CHANNEL GIVE-UP, PENDING STEPS AND JOB READINESS
   // A read waits for the converter, so its count is never held behind another.
+  // A channel field past NUM_CH - 1, which only an upset makes, reads no give-up.
   always_comb begin
+    grant_lost = '0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       request_held[ch] = (meas_q[ch].phase != MEAS_IDLE) || chan_q[ch].gate_req;
       grant_lost[ch] = request_held[ch] && !dfi_eng_win_grant[ch] &&

@@ -23,13 +23,21 @@ module mrw_ram_sp #(
 
   if (!USE_MACRO) begin : g_array
 
-    logic [WIDTH-1:0] mem[DEPTH];
-    logic [WIDTH-1:0] rdata_q;
+    logic [ WIDTH-1:0] mem           [DEPTH];
+    logic [ WIDTH-1:0] rdata_q;
+    logic              addr_in_range;
+    logic [ADDR_W-1:0] addr_safe;
+
+    // ADDRESS RANGE
+    // At a depth that is not a power of two, an address past the end drops its
+    // write and reads zero, as a missing macro row does in the macro build.
+    assign addr_in_range = 32'(ram_addr) < DEPTH;
+    assign addr_safe     = addr_in_range ? ram_addr : '0;
 
     // STORAGE
     always_ff @(posedge clk) begin
-      if (ram_en && ram_we) begin
-        mem[ram_addr] <= ram_wdata;
+      if (ram_en && ram_we && addr_in_range) begin
+        mem[addr_safe] <= ram_wdata;
       end
     end
 
@@ -38,7 +46,7 @@ module mrw_ram_sp #(
       if (!rst_n) begin
         rdata_q <= '0;
       end else if (ram_en && !ram_we) begin
-        rdata_q <= mem[ram_addr];
+        rdata_q <= addr_in_range ? mem[addr_safe] : '0;
       end
     end
 

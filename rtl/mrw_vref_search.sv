@@ -128,6 +128,7 @@ module mrw_vref_search
 
   // scoring walk, two stages behind the unit index
   logic [WALK_W-1:0] walk_q, walk_d;
+  logic [WALK_W-1:0] walk_unit;  // walk_q held in range
   logic raw_valid_q;
   logic [GROUP_W-1:0] raw_group_q;
   logic raw_found_q;
@@ -169,6 +170,13 @@ module mrw_vref_search
   assign grid_last = (phase_q == PH_FINE) ? point_q >= FINE_POINTS : point_q >= grid_q.points;
   assign walk_last = walk_q == WALK_LAST;
   assign quarter_wide = OFFSET_W'(quarter_q);
+
+  // A count past the last unit, which only an upset makes, reads the last unit.
+  if ((1 << WALK_W) > NUM_UNITS) begin : g_walk_clamp
+    assign walk_unit = (walk_q > WALK_LAST) ? WALK_LAST : walk_q;
+  end else begin : g_walk_full
+    assign walk_unit = walk_q;
+  end
 
   // lane of the walked unit, unit u being DQ u % 8 of lane u / 8
   if (L > 1) begin : g_walk_lane
@@ -421,10 +429,10 @@ module mrw_vref_search
     end else if (step_q == ST_SCORE || raw_valid_q) begin
       raw_valid_q <= step_q == ST_SCORE;
       raw_group_q <= walk_group;
-      raw_found_q <= eye_seq_found[walk_q];
-      raw_q.ui <= DIFF_W'(eye_seq_right[walk_q].ui) - DIFF_W'(eye_seq_left[walk_q].ui);
-      raw_q.tap <= DIFF_W'(eye_seq_right[walk_q].tap) + DIFF_W'(1) -
-          DIFF_W'(eye_seq_left[walk_q].tap);
+      raw_found_q <= eye_seq_found[walk_unit];
+      raw_q.ui <= DIFF_W'(eye_seq_right[walk_unit].ui) - DIFF_W'(eye_seq_left[walk_unit].ui);
+      raw_q.tap <= DIFF_W'(eye_seq_right[walk_unit].tap) + DIFF_W'(1) -
+          DIFF_W'(eye_seq_left[walk_unit].tap);
     end
   end
 
