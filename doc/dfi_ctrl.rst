@@ -83,18 +83,20 @@ configuration and default row, so the choice is made in the second
 * Otherwise we pulse ``dfi_drv_load_dflt`` and go to ``LOAD_DFLT`` with the
   TRAIN job.
 
-End of a job. A RESTORE job goes straight to ``FINISH``. A TRAIN job
+End of a job. A RESTORE job that ends with ``JOB_OK`` goes straight to
+``FINISH``. A TRAIN job, and a RESTORE job that ends with ``JOB_TIMEOUT``,
 registers ``eng_dfi_job_status``, ``eng_dfi_step_err`` and
 ``eng_dfi_timeout_ch`` onto the ``dfi_regs_*`` outputs with a
 ``dfi_regs_job_end`` pulse in the next cycle, and then:
 
-* on ``JOB_OK`` or ``JOB_STEP_ERR`` pulses ``dfi_drv_mirror_all`` and goes to
-  ``MIRROR``. The first two ``MIRROR`` cycles ignore
+* on ``JOB_OK`` or ``JOB_STEP_ERR`` of a TRAIN job pulses
+  ``dfi_drv_mirror_all`` and goes to ``MIRROR``. The first two ``MIRROR`` cycles ignore
   ``drv_dfi_mirror_idle``, because the dirty bits set by the pulse may reach
   that flag up to two cycles late;
-* on ``JOB_TIMEOUT`` pulses ``dfi_drv_load_dflt`` with only the timed-out
-  channel in ``dfi_drv_load_ch_mask``, marks the handshake as needing
-  recovery and goes to ``LOAD_TIMEOUT``.
+* on ``JOB_TIMEOUT`` of either job pulses ``dfi_drv_load_dflt`` with only
+  the timed-out channel in ``dfi_drv_load_ch_mask``, marks the handshake as
+  needing recovery and goes to ``LOAD_TIMEOUT``, which clears the target's
+  valid bit once the load is done.
 
 Abort by the safe state. When ``safe_fault`` is high in ``LOAD_DFLT``,
 ``LOAD_BULK``, ``JOB``, ``MIRROR`` or ``LOAD_TIMEOUT`` of a handshake that was
@@ -324,8 +326,10 @@ Decisions not fixed by the specification
 
 * The first init completes when its job ends even with ``dfi_init_start``
   high. A frequency change completes only after a cycle with start low.
-* A RESTORE job ends without a mirror or valid update and without
-  ``dfi_regs_job_end``, which marks the end of a training job only.
+* A RESTORE job that completes ends without a mirror or valid update and
+  without ``dfi_regs_job_end``. One stopped by a step limit is reported and
+  reloaded as a stopped TRAIN job is, so software sees the same status and
+  interrupts for both.
 * A fault that rises before the first load pulse of a handshake is handled
   as a latched fault (defaults of the target). From the first load pulse on
   it aborts the job.

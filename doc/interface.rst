@@ -642,8 +642,8 @@ Interrupts
 ~~~~~~~~~~
 
 An ``IRQ_STATUS`` bit is set by its event: FAULT at safe-state entry,
-TRAIN_DONE when a training job ends, TRAIN_ERR when it ends with a step
-error or a timeout, FREQ_ERR on an out-of-range handshake, PHYUPD_TIMEOUT on
+TRAIN_DONE when a training job ends or a restore is stopped by a step limit,
+TRAIN_ERR when such a job ends with a step error or a timeout, FREQ_ERR on an out-of-range handshake, PHYUPD_TIMEOUT on
 a phyupd timeout, SBE on any corrected single-bit error, RSP_ERR on a
 response beat that no command is owed (see Owed responses), DELTA_SAT when a
 delta saturates a word (see Update windows), OSC_REJECT when oscillator
@@ -678,7 +678,13 @@ The job, for a sampled index ``f``:
    and the handshake completes.
 4. With ``SP_VALID[f]`` set, ``f``'s words are bulk loaded from shadow into
    every channel, the restore routine sends each channel's CA Vref and write
-   Vref MRWs, and the handshake completes.
+   Vref MRWs, and the handshake completes. A restore stopped by a step limit
+   ends as a stopped training does: the reported channel's defaults are
+   loaded, ``SP_VALID[f]`` is cleared, so that the next handshake to ``f``
+   trains it, and ``TRAIN_STATUS`` is written with the timeout, the channel
+   and ``f``. The other channels keep their words, with the closing-pass
+   writes and gate steps made before the stop, and the shadow words of ``f``
+   are left as they were.
 5. Otherwise ``f``'s defaults are loaded into every channel and ``f`` is
    trained. A training that ends without a timeout mirrors every word of
    ``f`` to shadow and then sets ``SP_VALID[f]``. A training stopped by a
@@ -714,6 +720,14 @@ CA_VREF entry's address and ``{opcode[7], CA_VREF word[6:0]}``, then an MRW
 with the WR_VREF entry's address and ``{opcode[7], WR_VREF word[6:0]}``, each
 with ``cmd_req_last`` set and zero data. After the last MRW the block waits
 ``SETTLE`` cycles before the handshake completes.
+
+The restore MRWs of all channels and the ``SETTLE`` wait after them count as
+one step for the step limit, timed from its first cycle whatever ``STEP_EN``
+holds. A limit reached in cycle ``t`` of this step reports channel
+``min(n, NUM_CH - 1)``, where ``n`` is the number of channels whose WR_VREF
+MRW was taken before cycle ``t - 1``, so a limit in the ``SETTLE`` wait
+reports channel ``NUM_CH - 1``. The closing pass counts its steps as in a
+training job (see Training, closing pass).
 
 Update windows
 --------------

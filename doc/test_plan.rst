@@ -433,6 +433,28 @@ gate_job_disabled     Eight late samples on lane 0 of channel 0 during the
                       and shadow windows equal to the job model's re-centred
                       words with GATE_OFS 0. With it at 1 (set point 1) one step
                       of +1 tap during the job, GATE_OFS 1 in both windows.
+restore_limit         Six restores of set points 0 and 1 (gate and OSC steps),
+                      each stopped by the step limit in one of its steps: the
+                      CA_VREF restore MRW of a random channel held on offer past
+                      ``STEP_LIMIT`` (40,000), the limit (120) inside a SETTLE of
+                      255 after MRWs taken at once, the first calibration MRW of
+                      a channel's re-centre held, the OSC_START of a channel
+                      held, the limit (40,000) inside an OSC_RUNTIME of 65,535,
+                      and the OSC_LSB read of a channel held. Each restore runs
+                      against the job model until the stop. The test counts the
+                      WR_VREF MRWs or OSC_STARTs taken before the cycle ahead of
+                      the stop (the engines' job end with JOB_TIMEOUT) and fails
+                      its own stimulus if one is taken next to it, and the model
+                      gives the reported channel from that count or from the
+                      held channel. Checked against the model: every word on the
+                      trim bus and in the active window, ``TRAIN_STATUS``, the
+                      cleared ``SP_VALID`` bit, ``TRAIN_DONE`` and ``TRAIN_ERR``;
+                      and no ``RSP_ERR``, every shadow word of the set point
+                      unchanged, the held command taken after the stop and then
+                      the recovery MRWs of every channel with the defaults'
+                      Vref codes, and the DRAM's Vrefs at those codes. The set
+                      point is then retrained in place, which needs its
+                      ``SP_VALID`` clear. At NUM_CH 1, 2, 3 and 4.
 ===================== ============================================================
 
 In the simulator, ``make test`` with the NUM_CH 2 lines above and the

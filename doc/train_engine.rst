@@ -110,6 +110,7 @@ OP_FIX_START     26   check and convert the count against the scratch word (OSC_
 OP_FIX_WB        27   write every unit's word moved by the correction, when one is due
 OP_EYE_RECENTER  28   start the eye search with fine scans around the unit defaults
 OP_TRACK_ON      29   hand the channel to gate tracking for the rest of the job
+OP_STEP_FIXED    30   start the step timer whatever ``STEP_EN`` holds (restore MRWs)
 ================ ==== ====================================================================
 
 Routines
@@ -151,10 +152,11 @@ Address   Label             Routine
 121-138   ``L_CLOSE_OSC``   OSC_START to every channel, OSC_RUNTIME wait, then per channel:
                             read slot 24 and the WR_DQ words, the two MRRs, correction, moved
                             WR_DQ words, ``{1, count}`` to slot 24; then job end
-140-146   ``L_RESTORE``     per channel MRW CA_VREF and MRW WR_VREF with the active codes, a
-                            SETTLE wait, then the closing pass from ``L_CLOSE``
-148-149   ``L_DRIFT_START`` OSC_START, done pulse
-150-154   ``L_DRIFT_READ``  read slot 24 and slot 19 of every lane, MRR OSC_LSB, MRR OSC_MSB,
+140-148   ``L_RESTORE``     a step begun whatever STEP_EN holds (STEP_FIXED), per channel MRW
+                            CA_VREF and MRW WR_VREF with the active codes, a SETTLE wait, step
+                            end, then the closing pass from ``L_CLOSE``
+150-151   ``L_DRIFT_START`` OSC_START, done pulse
+152-156   ``L_DRIFT_READ``  read slot 24 and slot 19 of every lane, MRR OSC_LSB, MRR OSC_MSB,
                             done pulse
 ========= ================= ===================================================================
 
@@ -188,7 +190,7 @@ PM_FIFO for the write steps. ``seq_pat_pattern`` is ``SCAN_CFG.PATTERN``.
 Instruction timing
 ~~~~~~~~~~~~~~~~~~
 
-* Single-cycle instructions (STEP_BEGIN, STEP_END, CH_LOOP, JMP, PAT_LOAD,
+* Single-cycle instructions (STEP_BEGIN, STEP_FIXED, STEP_END, CH_LOOP, JMP, PAT_LOAD,
   EYE_START, TWR, VREF_START, VREF_CODE, VREF_ACK, OSC_WORD, and VREF_TWR
   of a uniform point) take their decode cycle only. Pulses and writes they
   raise appear in cycle ``d+1``.
@@ -305,7 +307,8 @@ words stay valid after the pulse until the next read job.
 Step timer
 ~~~~~~~~~~
 
-STEP_BEGIN in cycle ``b`` starts a 25-bit counter that reads ``k`` in cycle
+STEP_BEGIN in cycle ``b`` (or STEP_FIXED, which starts the step even when
+its STEP_EN bit is clear) starts a 25-bit counter that reads ``k`` in cycle
 ``b+k``. If the step has not decoded STEP_END by cycle ``b+STEP_LIMIT``, then
 in cycle ``b+STEP_LIMIT+1`` the job ends:
 

@@ -339,22 +339,23 @@ module mrw_dfi_ctrl
           hs_state_d   = HS_FINISH;
         end else if (eng_dfi_job_done) begin
           train_open_d = 1'b0;
-          if (job_q == JOB_TRAIN) begin
+          // A restore stopped by a step limit ends as a stopped training does.
+          if ((job_q == JOB_TRAIN) || (eng_dfi_job_status == JOB_TIMEOUT)) begin
             job_end_d      = 1'b1;
             job_reported_d = 1'b1;
             job_status_d   = eng_dfi_job_status;
             step_err_d     = eng_dfi_step_err;
             timeout_ch_d   = eng_dfi_timeout_ch;
-            if (eng_dfi_job_status == JOB_TIMEOUT) begin
-              recover_d      = 1'b1;
-              load_ch_mask_d = timeout_ch_onehot;
-              load_dflt_d    = 1'b1;
-              hs_state_d     = HS_LOAD_TIMEOUT;
-            end else begin
-              mirror_all_d = 1'b1;
-              wait_d       = MIRROR_WAIT;
-              hs_state_d   = HS_MIRROR;
-            end
+          end
+          if (eng_dfi_job_status == JOB_TIMEOUT) begin
+            recover_d      = 1'b1;
+            load_ch_mask_d = timeout_ch_onehot;
+            load_dflt_d    = 1'b1;
+            hs_state_d     = HS_LOAD_TIMEOUT;
+          end else if (job_q == JOB_TRAIN) begin
+            mirror_all_d = 1'b1;
+            wait_d       = MIRROR_WAIT;
+            hs_state_d   = HS_MIRROR;
           end else begin
             hs_state_d = HS_FINISH;
           end

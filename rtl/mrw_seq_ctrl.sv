@@ -316,8 +316,8 @@ module mrw_seq_ctrl
             end
             ctrl_d.state = SEQ_IDLE;
           end
-          OP_STEP_BEGIN: begin
-            if (regs_eng_cfg.step_en[inst.step]) begin
+          OP_STEP_BEGIN, OP_STEP_FIXED: begin
+            if (regs_eng_cfg.step_en[inst.step] || (inst.op == OP_STEP_FIXED)) begin
               ctrl_d.step = inst.step;
               ctrl_d.step_active = 1'b1;
               ctrl_d.step_count = STEP_CNT_W'(1);

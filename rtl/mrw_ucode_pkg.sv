@@ -41,7 +41,8 @@ package mrw_ucode_pkg;
     OP_FIX_START    = 5'd26,  // oscillator correction of the closing pass
     OP_FIX_WB       = 5'd27,  // moved write DQ words, when a move is due
     OP_EYE_RECENTER = 5'd28,  // fine scans around the unit defaults
-    OP_TRACK_ON     = 5'd29   // gate tracking of the channel for the rest of the job
+    OP_TRACK_ON     = 5'd29,  // gate tracking of the channel for the rest of the job
+    OP_STEP_FIXED   = 5'd30   // start step timer whatever STEP_EN holds
   } uc_op_e;
 
   typedef enum logic [1:0] {
@@ -144,8 +145,9 @@ package mrw_ucode_pkg;
   localparam uc_addr_t L_CLOSE_READ = 8'd127;
   localparam uc_addr_t L_TRAIN_END = 8'd138;
   localparam uc_addr_t L_RESTORE = 8'd140;
-  localparam uc_addr_t L_DRIFT_START = 8'd148;
-  localparam uc_addr_t L_DRIFT_READ = 8'd150;
+  localparam uc_addr_t L_RESTORE_CH = 8'd141;
+  localparam uc_addr_t L_DRIFT_START = 8'd150;
+  localparam uc_addr_t L_DRIFT_READ = 8'd152;
 
   // ---------------------------------------------------------------------
   // INSTRUCTION BUILDERS
@@ -173,6 +175,13 @@ package mrw_ucode_pkg;
   function automatic uc_inst_t uc_step(input step_e step, input uc_addr_t skip);
     uc_inst_t inst;
     inst      = uc_branch(OP_STEP_BEGIN, skip);
+    inst.step = step;
+    return inst;
+  endfunction
+
+  function automatic uc_inst_t uc_fixed_step(input step_e step);
+    uc_inst_t inst;
+    inst      = uc_plain(OP_STEP_FIXED);
     inst.step = step;
     return inst;
   endfunction
@@ -418,13 +427,16 @@ package mrw_ucode_pkg;
       L_TRAIN_END: uc_plain(OP_JOB_END),
 
       // RESTORE, CA Vref then write Vref of each channel, then the closing pass
-      L_RESTORE: uc_slot(OP_TRD_WORD, 5'(SLOT_CA_VREF)),
-      L_RESTORE + 1: uc_mrw(MRT_CA_VREF, PAT_NONE, 1'b1),
-      L_RESTORE + 2: uc_slot(OP_TRD_WORD, 5'(SLOT_WR_VREF)),
-      L_RESTORE + 3: uc_mrw(MRT_WR_VREF, PAT_NONE, 1'b1),
-      L_RESTORE + 4: uc_branch(OP_CH_LOOP, L_RESTORE),
-      L_RESTORE + 5: uc_plain(OP_WAIT),
-      L_RESTORE + 6: uc_branch(OP_JMP, L_CLOSE),
+      // The MRWs of every channel and their settle are one step under the step limit.
+      L_RESTORE: uc_fixed_step(STEP_OSC),
+      L_RESTORE_CH: uc_slot(OP_TRD_WORD, 5'(SLOT_CA_VREF)),
+      L_RESTORE_CH + 1: uc_mrw(MRT_CA_VREF, PAT_NONE, 1'b1),
+      L_RESTORE_CH + 2: uc_slot(OP_TRD_WORD, 5'(SLOT_WR_VREF)),
+      L_RESTORE_CH + 3: uc_mrw(MRT_WR_VREF, PAT_NONE, 1'b1),
+      L_RESTORE_CH + 4: uc_branch(OP_CH_LOOP, L_RESTORE_CH),
+      L_RESTORE_CH + 5: uc_plain(OP_WAIT),
+      L_RESTORE_CH + 6: uc_plain(OP_STEP_END),
+      L_RESTORE_CH + 7: uc_branch(OP_JMP, L_CLOSE),
 
       // OSCILLATOR JOBS OF THE TRACKER, commands only inside the channel's window
       L_DRIFT_START: uc_cmd(CMD_OSC_START),

@@ -1215,6 +1215,25 @@ static void test_restore(void)
     expect_int("restore no sp valid", mrw_model_job_sp_valid(), 0);
 
     /*
+     * The same restore stopped by the step limit after ch 0's WR_VREF MRW was taken: ch 1 is
+     * reported and goes back to the defaults (CA_VREF and WR_VREF 0x28), ch 0 keeps its words,
+     * SP_VALID of set point 0 is cleared and TRAIN_DONE and TRAIN_ERR are set. A limit in the
+     * SETTLE wait (both taken) also reports ch 1, and one before any is taken ch 0.
+     */
+    expect_int("restore limit channel", mrw_model_job_limit(MRW_LIMIT_RESTORE, 1), 1);
+    expect_int("restore limit status", mrw_model_job_train_status(), 0x0300);
+    expect_int("restore limit ch 0 kept", mrw_model_job_word(0, 22), 0x0031);
+    expect_int("restore limit ch 1 ca vref", mrw_model_job_word(1, 22), 0x0028);
+    expect_int("restore limit ch 1 wr vref", mrw_model_job_word(1, 23), 0x0028);
+    expect_int("restore limit sp valid", mrw_model_job_sp_valid_clear(), 1);
+    expect_int("restore limit irq", mrw_model_job_irq(), 6);
+    expect_int("restore limit in the settle", mrw_model_job_limit(MRW_LIMIT_RESTORE, 2), 1);
+    expect_int("restore limit none taken", mrw_model_job_limit(MRW_LIMIT_RESTORE, 0), 0);
+    expect_int("restore limit ch 0 default", mrw_model_job_word(0, 22), 0x0028);
+    expect_int("restore limit read of ch 1", mrw_model_job_limit(MRW_LIMIT_READ, 1), 1);
+    expect_int("restore limit re-centre of ch 0", mrw_model_job_limit(MRW_LIMIT_RECENTRE, 0), 0);
+
+    /*
      * Restore with OSC, one channel and lane: after the MRWs and SETTLE, the closing pass
      * sends the calibration pattern MRWs and re-centres around the loaded gate word 0x0404 (260) over two UI: left scan from 133 = 0x0205, with the gate
      * window 230..290 centred at 260 again. Count 1000 against the loaded baseline 0x83DE

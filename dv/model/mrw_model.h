@@ -121,6 +121,17 @@ int mrw_model_job_sp_valid(void);
 int mrw_model_job_train_status(void);
 int mrw_model_job_limit_osc_start(int taken);
 
+/* Part of a job in which a step limit is reached */
+enum {
+    MRW_LIMIT_RESTORE,   /* restore MRWs and their SETTLE wait, count: WR_VREF MRWs taken */
+    MRW_LIMIT_RECENTRE,  /* closing-pass re-centre, count: its channel */
+    MRW_LIMIT_OSC_START, /* closing-pass OSC_START commands and wait, count: OSC_STARTs taken */
+    MRW_LIMIT_READ       /* closing-pass read and correction, count: its channel */
+};
+int mrw_model_job_limit(int part, int count);
+int mrw_model_job_sp_valid_clear(void);
+int mrw_model_job_irq(void);
+
 /* CHANNEL GEOMETRY AND TRUE CENTRES */
 void mrw_model_chan_reset(void);
 void mrw_model_chan_set(int ch, int param, int index, int value);

@@ -75,6 +75,14 @@ import "DPI-C" function int mrw_model_job_handed();
 import "DPI-C" function int mrw_model_job_gate_step(input int ch, input int lane, input int step);
 // Step limit in the OSC_START part of the closing pass; returns the reported channel
 import "DPI-C" function int mrw_model_job_limit_osc_start(input int taken);
+// Step limit in a part of the job; returns the reported channel
+localparam int MRW_LIMIT_RESTORE = 0;  // restore MRWs and SETTLE, count: WR_VREF MRWs taken
+localparam int MRW_LIMIT_RECENTRE = 1;  // closing-pass re-centre, count: its channel
+localparam int MRW_LIMIT_OSC_START = 2;  // OSC_STARTs and their wait, count: OSC_STARTs taken
+localparam int MRW_LIMIT_READ = 3;  // read and correction, count: its channel
+import "DPI-C" function int mrw_model_job_limit(input int part, input int count);
+import "DPI-C" function int mrw_model_job_sp_valid_clear();
+import "DPI-C" function int mrw_model_job_irq();
 
 // CHANNEL GEOMETRY AND TRUE CENTRES
 import "DPI-C" function void mrw_model_chan_reset();

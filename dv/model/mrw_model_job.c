@@ -699,13 +699,22 @@ int mrw_model_job_train_status(void)
            ((job.fsp & 0x7) << 12);
 }
 
-/* A step limit in the OSC_START commands of the closing pass or in their wait, with taken
-   OSC_STARTs of the pass before the cycle ahead of the stop. The reported channel gets its
-   defaults and every other channel keeps its words. Returns the channel. */
-int mrw_model_job_limit_osc_start(int taken)
+/* A job stopped by a step limit. The counting parts (the restore MRWs with their SETTLE
+   wait, and the OSC_START commands of the closing pass with their wait) report the channel
+   min(n, NUM_CH - 1), n being the WR_VREF MRWs or OSC_STARTs taken before the cycle ahead of
+   the stop. The re-centre and the read and correction of a channel report that channel. The
+   reported channel gets its defaults and every other channel keeps its words. A stopped
+   restore, like a stopped training, leaves SP_VALID of the set point clear. Returns the
+   channel. */
+int mrw_model_job_limit(int part, int count)
 {
-    int ch = taken < mrw_build.num_ch - 1 ? taken : mrw_build.num_ch - 1;
+    int ch = count < mrw_build.num_ch - 1 ? count : mrw_build.num_ch - 1;
     int slot;
+    if (part != MRW_LIMIT_RESTORE && part != MRW_LIMIT_OSC_START && count >= mrw_build.num_ch) {
+        fprintf(stderr, "mrw_model: step limit in part %d of channel %d, past the last channel\n",
+                part, count);
+        ch = mrw_build.num_ch - 1;
+    }
     if (ch < 0)
         ch = 0;
     for (slot = 0; slot < MAX_SLOTS; slot++) {
@@ -715,4 +724,19 @@ int mrw_model_job_limit_osc_start(int taken)
     job.timeout = 1;
     job.timeout_ch = ch;
     return ch;
+}
+
+int mrw_model_job_limit_osc_start(int taken) { return mrw_model_job_limit(MRW_LIMIT_OSC_START, taken); }
+
+/* SP_VALID bits a job's end clears */
+int mrw_model_job_sp_valid_clear(void) { return job.timeout ? 1 << job.fsp : 0; }
+
+/* IRQ_STATUS bits a job's end sets: TRAIN_DONE (bit 1) at the end of a training and at a step
+   limit of any job, TRAIN_ERR (bit 2) with a step error or a timeout */
+int mrw_model_job_irq(void)
+{
+    int reported = job.timeout || (job.finished && job.routine == ROUTINE_TRAINING);
+    if (!reported)
+        return 0;
+    return 0x2 | ((job.timeout || (job.step_err & 0xFF)) ? 0x4 : 0);
 }

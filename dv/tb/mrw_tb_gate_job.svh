@@ -137,6 +137,9 @@
   end
 
   initial begin
+    rl_watch       = 0;
+    rl_hold_on     = 0;
+    rl_stop        = -1;
     gj_keep        = 0;
     gj_score       = 0;
     gj_steps       = 0;
@@ -535,11 +538,295 @@
   endtask
 
   // ---------------------------------------------------------------------
+  // RESTORE STOPPED BY THE STEP LIMIT
+  // ---------------------------------------------------------------------
+  typedef enum int {
+    RL_MRW,       // restore CA_VREF MRW of a channel held past the limit
+    RL_SETTLE,    // limit inside the SETTLE wait after the restore MRWs
+    RL_RECENTRE,  // first calibration MRW of a channel's re-centre held
+    RL_START,     // OSC_START of a channel held
+    RL_WAIT,      // limit inside the OSC_RUNTIME wait
+    RL_READ       // OSC_LSB read of a channel held
+  } rl_case_e;
+
+  localparam int RL_LIMIT = 40_000;  // above every step of these restores
+  localparam int RL_SETTLE_LIMIT = 120;  // inside a SETTLE of 255 after fast MRWs
+  localparam int RL_RUNTIME = 65_535;  // OSC_RUNTIME of the wait case
+
+  bit           rl_watch;
+  bit           rl_hold_on;  // ready low for the held command, high for every other
+  logic   [3:0] rl_hold_op;
+  int           rl_hold_ch;
+  logic   [7:0] rl_hold_addr;
+  longint       rl_stop;  // cycle of the engines' stop, -1 none
+  longint       rl_held_taken;
+  longint       rl_wr_vref_taken[$];
+  longint       rl_start_taken[$];
+
+  function automatic bit rl_is_held();
+    return cmd_req_valid === 1'b1 && cmd_req_op == rl_hold_op && int'(cmd_req_ch) == rl_hold_ch &&
+        (rl_hold_op == CMD_OSC_START || cmd_req_mr_addr == rl_hold_addr);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rl_hold_on) begin
+      dram_ready_pct = (cmd_req_valid === 1'b1 && !rl_is_held()) ? 100 : 0;
+      dram.stall_ready(0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rl_watch && rst_n) begin
+      if (cmd_req_valid === 1'b1 && cmd_req_ready === 1'b1) begin
+        if (rl_stop < 0 && cmd_req_op == CMD_MRW && cmd_req_mr_addr == mrt_addr[MRT_WR_VREF])
+          rl_wr_vref_taken.push_back(cycle);
+        if (rl_stop < 0 && cmd_req_op == CMD_OSC_START) rl_start_taken.push_back(cycle);
+        if (rl_is_held() && rl_held_taken < 0) rl_held_taken = cycle;
+      end
+      if (rl_stop < 0 && dut.eng_dfi_job_done === 1'b1 && dut.eng_dfi_job_status == JOB_TIMEOUT) begin
+        rl_stop = cycle;
+
+        // The scoreboard and the tracking scoreboard end at the stop, ahead of the default
+        // load and the recovery MRWs
+        sb_abort = 1;
+        for (int c = 0; c < NUM_CH; c++) tk_handed[c] = 0;
+      end
+    end
+  end
+
+  function automatic int rl_count_before(longint taken[$], longint stop_cycle);
+    int count;
+    count = 0;
+    foreach (taken[i]) if (taken[i] < stop_cycle) count++;
+    return count;
+  endfunction
+
+  // Restore of set point f, which is valid and not active, stopped in the given part
+  task automatic rl_case(int f, rl_case_e part, int hold_ch);
+    int          model_part;
+    int          count;
+    int          ch;
+    int          expected;
+    int          recovery_first;
+    bit          held;
+    logic [31:0] data;
+    logic [31:0] sp_valid;
+    string       what;
+    what = $sformatf("set point %0d, %s of ch %0d", f, part.name(), hold_ch);
+    $display("[%0d] restore of %s", cycle, what);
+
+    // Part settings
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'(part == RL_SETTLE ? RL_SETTLE_LIMIT : RL_LIMIT));
+    apb_write(fsp_addr(f, FSP_TRAIN_CFG), {8'h0, part == RL_SETTLE ? 8'd255 : 8'(cfg_settle[f]),
+                                           5'h0, 3'(cfg_passes[f]), 8'(DR_STEPS)});
+    apb_write(fsp_addr(f, FSP_TRACK_CFG), {part == RL_WAIT ? 16'(RL_RUNTIME) : 16'd512, 16'd2048});
+    apb_read(REG_SP_VALID, sp_valid);
+    if (sp_valid[f] !== 1'b1) fail($sformatf("stimulus: %s, SP_VALID 0x%0h", what, sp_valid));
+
+    held = part inside {RL_MRW, RL_RECENTRE, RL_START, RL_READ};
+    rl_hold_ch = hold_ch;
+    unique case (part)
+      RL_MRW: begin
+        rl_hold_op   = CMD_MRW;
+        rl_hold_addr = mrt_addr[MRT_CA_VREF];
+      end
+      RL_RECENTRE: begin
+        rl_hold_op   = CMD_MRW;
+        rl_hold_addr = mrt_addr[MRT_RDQCAL_LO];
+      end
+      RL_START: begin
+        rl_hold_op   = CMD_OSC_START;
+        rl_hold_addr = '0;
+      end
+      default: begin
+        rl_hold_op   = CMD_MRR;
+        rl_hold_addr = mrt_addr[MRT_OSC_LSB];
+      end
+    endcase
+    if (!held) rl_hold_ch = -1;
+    gj_ready_saved = dram_ready_pct;
+    if (part == RL_SETTLE) dram_ready_pct = 100;
+    rl_hold_on = held;
+    rl_stop = -1;
+    rl_held_taken = -1;
+    rl_wr_vref_taken.delete();
+    rl_start_taken.delete();
+    rl_watch = 1;
+
+    // Restore with the scoreboard beside it, which the stop ends
+    trim_wr_allowed = 1;
+    allowed_ops     = 16'h01FF;
+    q_beat.delete();
+    q_rec.delete();
+    q_wr.delete();
+    fork
+      sb_job(f, 1);
+    join_none
+    fork
+      begin
+        // The held command is let go once the stop has passed
+        if (held) begin
+          while (rl_stop < 0) @(posedge clk);
+          repeat (20) @(posedge clk);
+          rl_hold_on = 0;
+          dram_ready_pct = 100;
+        end
+      end
+    join_none
+    dfi_freq_start(f, $urandom_range(60, 5));
+    dfi_freq_end();
+    wait fork;
+    repeat (4) @(posedge clk);
+    sb_abort = 0;
+    rl_watch = 0;
+    rl_hold_on = 0;
+    dram_ready_pct = gj_ready_saved;
+    trim_wr_allowed = 0;
+    allowed_ops = '0;
+
+    if (rl_stop < 0) begin
+      fail($sformatf("%s: the restore ended without a step-limit stop", what));
+      return;
+    end
+    if (held && (rl_held_taken >= 0 && rl_held_taken <= rl_stop))
+      fail($sformatf("stimulus: %s, held command taken in cycle %0d, before the stop in %0d", what,
+                     rl_held_taken, rl_stop));
+    if (held && rl_held_taken < 0)
+      fail($sformatf("%s: the command on offer at the stop was never taken", what));
+
+    // Reported channel by the rule of the part, from the commands taken before t - 1
+    unique case (part)
+      RL_MRW, RL_SETTLE: begin
+        model_part = MRW_LIMIT_RESTORE;
+        count = rl_count_before(rl_wr_vref_taken, rl_stop - 1);
+        if (rl_count_before(rl_wr_vref_taken, rl_stop + 2) != count)
+          fail($sformatf("stimulus: %s, WR_VREF MRW taken next to the stop in %0d", what, rl_stop));
+      end
+      RL_RECENTRE: begin
+        model_part = MRW_LIMIT_RECENTRE;
+        count = hold_ch;
+      end
+      RL_START, RL_WAIT: begin
+        model_part = MRW_LIMIT_OSC_START;
+        count = rl_count_before(rl_start_taken, rl_stop - 1);
+        if (rl_count_before(rl_start_taken, rl_stop + 2) != count)
+          fail($sformatf("stimulus: %s, OSC_START taken next to the stop in %0d", what, rl_stop));
+      end
+      default: begin
+        model_part = MRW_LIMIT_READ;
+        count = hold_ch;
+      end
+    endcase
+    if (part == RL_SETTLE && count != NUM_CH)
+      fail($sformatf("stimulus: %s, %0d WR_VREF MRWs taken before the stop", what, count));
+    if (part == RL_WAIT && count != NUM_CH)
+      fail($sformatf("stimulus: %s, %0d OSC_STARTs taken before the stop", what, count));
+    ch = mrw_model_job_limit(model_part, count);
+    $display("[%0d] %s: stop in cycle %0d, count %0d, model reports ch %0d", cycle, what, rl_stop,
+             count, ch);
+
+    // Recovery MRWs of every channel after the command left on offer
+    recovery_first = held ? 1 : 0;
+    if (q_beat.size() != 4 * NUM_CH + recovery_first) begin
+      fail($sformatf("%s: %0d commands after the stop, expected %0d", what, q_beat.size(),
+                     4 * NUM_CH + recovery_first));
+    end else begin
+      if (held && (q_beat[0].op != rl_hold_op || int'(q_beat[0].ch) != hold_ch))
+        fail($sformatf("%s: first command after the stop is op %0d ch %0d, not the held one", what,
+                       q_beat[0].op, q_beat[0].ch));
+      for (int c = 0; c < NUM_CH; c++)
+        for (int k = 0; k < 4; k++) begin
+          beat_rec_t  beat;
+          int         entry;
+          logic [7:0] opcode;
+          beat = q_beat[recovery_first+4*c+k];
+          case (k)
+            0: entry = int'(MRT_CBT_EXIT);
+            1: entry = int'(MRT_WL_EXIT);
+            2: entry = int'(MRT_CA_VREF);
+            default: entry = int'(MRT_WR_VREF);
+          endcase
+          opcode = mrt_opcode[entry];
+          if (k == 2) opcode = {opcode[7], dflt[f][KIND_CA_VREF][6:0]};
+          if (k == 3) opcode = {opcode[7], dflt[f][KIND_WR_VREF][6:0]};
+          if (beat.op != CMD_MRW || int'(beat.ch) != c || beat.addr != mrt_addr[entry] ||
+              beat.opcode != opcode)
+            fail($sformatf("%s: recovery MRW %0d of ch %0d is op %0d ch %0d addr 0x%02h opcode 0x%02h, expected addr 0x%02h opcode 0x%02h",
+                           what, k, c, beat.op, beat.ch, beat.addr, beat.opcode, mrt_addr[entry],
+                           opcode));
+        end
+    end
+    q_wr.delete();
+    q_cmd.delete();
+    q_gate.delete();
+    q_beat.delete();
+    q_rec.delete();
+
+    // Words, status and interrupts against the model
+    for (int c = 0; c < NUM_CH; c++)
+      for (int slot = 0; slot < SLOTS; slot++)
+        if (slot_defined(slot)) exp_word[f][c][slot] = 16'(mrw_model_job_word(c, slot));
+    check_trim_bus_words($sformatf("%s, after the stop", what), exp_word[f]);
+    for (int c = 0; c < NUM_CH; c++)
+      for (int slot = 0; slot < SLOTS; slot++)
+        if (slot_defined(slot)) begin
+          apb_expect(active_addr(c, slot), {16'h0, exp_word[f][c][slot]}, 32'hFFFF_FFFF,
+                     $sformatf("%s: active ch %0d slot %0d", what, c, slot));
+          apb_expect(shadow_addr(c, f, slot), {16'h0, exp_shadow[f][c][slot]}, 32'hFFFF_FFFF,
+                     $sformatf("%s: shadow ch %0d slot %0d left as it was", what, c, slot));
+        end
+    expected = mrw_model_job_train_status();
+    apb_expect(REG_TRAIN_STATUS, 32'(expected), 32'h0000_77FF, $sformatf("%s: TRAIN_STATUS", what));
+    apb_expect(REG_SP_VALID, sp_valid & ~32'(mrw_model_job_sp_valid_clear()), 32'(1) << f,
+               $sformatf("%s: SP_VALID", what));
+    apb_read(REG_IRQ_STATUS, data);
+    check_eq($sformatf("%s: IRQ_STATUS TRAIN_DONE and TRAIN_ERR", what), longint'(data[2:1]),
+             longint'(mrw_model_job_irq() >> 1));
+    check_eq($sformatf("%s: IRQ_STATUS.RSP_ERR", what), longint'(data[6]), 0);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (dram.ca_vref[c] != int'(dflt[f][KIND_CA_VREF][6:0]) ||
+          dram.wr_vref[c] != int'(dflt[f][KIND_WR_VREF][6:0]))
+        fail($sformatf("%s: ch %0d DRAM CA Vref %0d and write Vref %0d after the recovery", what,
+                       c, dram.ca_vref[c], dram.wr_vref[c]));
+    end
+
+    // Settings back, and f retrained in place, which needs its SP_VALID clear
+    apb_write(fsp_addr(f, FSP_STEP_LIMIT), 32'd200000);
+    apb_write(fsp_addr(f, FSP_TRACK_CFG), {16'd512, 16'd2048});
+    apb_write(fsp_addr(f, FSP_TRAIN_CFG), {8'h0, 8'(cfg_settle[f]), 5'h0, 3'(cfg_passes[f]),
+                                           8'(DR_STEPS)});
+    train_job(f, 0);
+    check_job(f);
+  endtask
+
+  task automatic rl_all();
+    int active;
+    boot_train(2, DR_STEPS);
+    for (int f = 0; f < 2; f++) apb_write(fsp_addr(f, FSP_TRACK_CFG), {16'd512, 16'd2048});
+    train_job(0, 1);
+    check_job(0);
+    train_job(1, 0);
+    check_job(1);
+    active = 1;
+    for (int p = 0; p < 6; p++) begin
+      rl_case(1 - active, rl_case_e'(p), $urandom_range(NUM_CH - 1));
+      active = 1 - active;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------
   task automatic gate_job_tests(input string name, output bit ran);
-    ran = name inside {"gate_job_hold", "train_limit_osc_wait", "gate_job_disabled"};
+    ran = name inside {"gate_job_hold", "train_limit_osc_wait", "gate_job_disabled",
+                       "restore_limit"};
     if (!ran) return;
+    if (name == "restore_limit") begin
+      corner_running = 1;
+      rl_all();
+      return;
+    end
 
     // The stimulus times itself from the re-centre of a channel other than the last
     if (NUM_CH < 2) begin
