@@ -50,7 +50,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - k-induction, k = 4, unbounded
      - pass
-     - 406
+     - 282
      - ``make formal``
    * - Trim bus changes only two cycles after a granted cause
      - ``mrw_trim_driver``
@@ -83,7 +83,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 5
+     - 3
      - ``make formal``
    * - Engine delta step within -4 to +4 taps
      - ``mrw_train_engine``
@@ -91,7 +91,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 56
+     - 26
      - ``make formal``
    * - A delta moves a delay by at most 4 taps
      - ``mrw_trim_driver``
@@ -105,7 +105,12 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
 The times come from one run of ``make formal JOBS=2`` on a shared machine
 with a load average between 30 and 50 on 8 cores, so they are upper figures,
 and every cover task reached its covers (lockstep 175 s, window 16 s, decode
-7 s, delta 10 s, drift step 234 s, engine step 78 s). An earlier run of the
+7 s, delta 10 s, drift step 234 s, engine step 78 s). The lockstep, drift-step
+and engine-step rows were measured again after the per-side resynchronisation
+controllers, the index bounds and the restore step, with undefined values
+free, by ``make formal JOBS=2`` on a list of those six tasks, and every cover
+task reached its covers (lockstep 120 s, engine step 83 s, drift step
+112 s). An earlier run of the
 target, at a load average near 60 with the machine's memory used up and
 before the last change to the lockstep wrapper, ran past the 540 s limit in
 the lockstep proof and in the drift-step cover task. In a full CI run, beside
