@@ -213,9 +213,10 @@ linted the default build and the four corners (min, max, odd, wide) in the
 flop and the macro build with Verilator ``-Wall`` and slang. Neither warns,
 because every index is exactly as wide as its array needs, and the overrun
 only appears where the array size is not a power of two or is 1. We then
-listed, from slang's AST of each of the ten builds, every element select
-whose index is a signal with more values than the array has entries, and
-read the index expressions built from loop variables by hand.
+listed with ``dv/scripts/index_ranges.py``, from slang's AST of each of the
+ten builds, every element select whose index is a signal with more values
+than the array has entries, and read by hand the index expressions that it
+lists as computed from loop variables.
 
 ==================================== ===================== =====================================
 Index                                Passes the end        Held in range by
@@ -232,7 +233,8 @@ flop array)                          ``DEPTH - 1`` at 480  write and reads zero
 
 Only an upset or a state no legal sequence reaches makes the first two pass
 their range, so none of the three changes the behaviour of a reachable
-state. The remaining selects that the listing names take their index from
+state. The listing still names the held Vref and RAM selects, since it
+looks at widths only. The remaining selects that it names take their index from
 a priority search over the array's own entries (``job_pick`` in the drift
 tracker, ``pick_lane`` of its lane operations, ``walk_unit`` of the
 sequencer's unit walk and ``write_unit`` of its issue unit), so the value
