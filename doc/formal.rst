@@ -50,7 +50,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - smtbmc bitwuzla
      - k-induction, k = 4, unbounded
      - pass
-     - 406
+     - 282
      - ``make formal``
    * - Trim bus changes only two cycles after a granted cause
      - ``mrw_trim_driver``
@@ -83,7 +83,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 5
+     - 3
      - ``make formal``
    * - Engine delta step within -4 to +4 taps
      - ``mrw_train_engine``
@@ -91,7 +91,7 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
      - abc pdr
      - unbounded
      - pass
-     - 56
+     - 26
      - ``make formal``
    * - A delta moves a delay by at most 4 taps
      - ``mrw_trim_driver`` with ``mrw_trim_delta``
@@ -105,7 +105,12 @@ All proofs run at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``. ``T`` is
 The times come from one run of ``make formal JOBS=2`` on a shared machine
 with a load average between 30 and 50 on 8 cores, so they are upper figures,
 and every cover task reached its covers (lockstep 175 s, window 16 s, decode
-7 s, delta 10 s, drift step 234 s, engine step 78 s). An earlier run of the
+7 s, delta 10 s, drift step 234 s, engine step 78 s). The lockstep, drift-step
+and engine-step rows were measured again after the per-side resynchronisation
+controllers, the index bounds and the restore step, with undefined values
+free, by ``make formal JOBS=2`` on a list of those six tasks, and every cover
+task reached its covers (lockstep 120 s, engine step 83 s, drift step
+112 s). An earlier run of the
 target, at a load average near 60 with the machine's memory used up and
 before the last change to the lockstep wrapper, ran past the 540 s limit in
 the lockstep proof and in the drift-step cover task. In a full CI run, beside
@@ -125,8 +130,8 @@ Lockstep
 
   The invariant that carries it is that side B's whole state equals side A's
   state of two cycles before, from the cycle in which side B leaves reset.
-  Side A is engine A and filter copy A, side B their copies, and the state is
-  every flop in them. The wrapper keeps a two-deep history of side A's state
+  Side A is engine A, filter copy A and resynchronisation controller A, side
+  B their copies, and the state is every flop in them. The wrapper keeps a two-deep history of side A's state
   and asserts the equality in every cycle. Reset loads the history with side
   A's flops, which hold their reset values then, and the RTL's synchronizer
   keeps side B in reset for two cycles after the release, so the equality
@@ -135,8 +140,9 @@ Lockstep
   delay line it closes at k = 4.
 
   The wrapper does not list the flops. ``dv/formal/side_state.py`` runs inside
-  the proof script on the flattened design, pairs every flop under engine A
-  and filter A with the flop of the same name under engine B and filter B, and
+  the proof script on the flattened design, pairs every flop under engine A,
+  filter A and resynchronisation controller A with the flop of the same name
+  under engine B, filter B and controller B, and
   writes the Yosys commands that connect the wrapper's ``state_a`` and
   ``state_b`` to them in the same order. It stops with an error when a flop
   has no twin of the same type and parameters, when a memory sits in a side,
@@ -194,13 +200,46 @@ Assumptions
 * Delta proof: engine steps are within -4 to +4. Delay words whose tap field
   is not below ``T`` are not checked, because only an illegal write makes
   them. Bulk codewords are free, uncorrectable ones included.
-* Lockstep proof: every undefined value of the RTL (an ``x``, such as a read
-  past the end of an array) is tied to zero. Left free, such a value is drawn
-  anew in each copy, and the induction found a state in which one channel
-  index past ``NUM_CH`` (``grant_lost[job_idx]`` in the drift tracker) gave
-  the two sides different values. One netlist resolves an ``x`` the same way
-  in both copies, so the proof holds for a netlist in which every ``x``
-  becomes zero, which is narrower than the RTL's meaning.
+* Lockstep proof: every undefined value of the netlist is free
+  (``setundef -undriven -anyseq``), drawn anew in every cycle and apart in each
+  side. No undefined value is tied.
+
+Index ranges
+------------
+
+A read past the end of an array is undefined in the RTL, so every index that
+can pass its array's range at some parameter setting is held in range. We
+linted the default build and the four corners (min, max, odd, wide) in the
+flop and the macro build with Verilator ``-Wall`` and slang. Neither warns,
+because every index is exactly as wide as its array needs, and the overrun
+only appears where the array size is not a power of two or is 1. We then
+listed with ``dv/scripts/index_ranges.py``, from slang's AST of each of the
+ten builds, every element select whose index is a signal with more values
+than the array has entries, and read by hand the index expressions that it
+lists as computed from loop variables.
+
+==================================== ===================== =====================================
+Index                                Passes the end        Held in range by
+==================================== ===================== =====================================
+``grant_lost[job_idx]``,             channel field past    ``grant_lost`` has an entry for every
+``grant_lost[conv_idx]`` (drift      ``NUM_CH - 1`` at     index value, those past ``NUM_CH - 1``
+tracker)                             ``NUM_CH`` 1 and 3    never set
+``eye_seq_found[walk_q]`` and the    count past the last   ``walk_unit``, the count held at the
+edges (Vref search)                  unit at 24 units      last unit
+``mem[ram_addr]`` (RAM wrapper,      address past          an address past the end drops its
+flop array)                          ``DEPTH - 1`` at 480  write and reads zero
+                                     words
+==================================== ===================== =====================================
+
+Only an upset or a state no legal sequence reaches makes the first two pass
+their range, so none of the three changes the behaviour of a reachable
+state. The listing still names the held Vref and RAM selects, since it
+looks at widths only. The remaining selects that it names take their index from
+a priority search over the array's own entries (``job_pick`` in the drift
+tracker, ``pick_lane`` of its lane operations, ``walk_unit`` of the
+sequencer's unit walk and ``write_unit`` of its issue unit), so the value
+is always in range. Indexed part selects (``+:``) all take a loop variable
+inside a constant bound.
 
 Known issues
 ------------
@@ -219,9 +258,14 @@ Known issues
   Before the poison flags, k-induction with k = 4 failed in the induction
   step for the decode and delta wrappers. On the current driver both close at
   k = 2, the decode wrapper with the two invariants above.
-* The lockstep proof ties undefined values to zero (see the assumptions).
-  With them free, a bounded run from reset passed to 14 steps, but the
-  induction does not close.
+* The lockstep proof once tied undefined values to zero. With them free,
+  the induction found a state in which a channel index past ``NUM_CH``
+  (``grant_lost[job_idx]`` in the drift tracker) read past the end of its
+  array and the two sides drew different values. Every index that can pass
+  its array's range at some parameter setting is now held in range in the
+  RTL (see Index ranges), and the proof closes with undefined values free.
+  On the tracker as it was, with undefined values free, the induction still
+  fails, so the free values are seen by the solver.
 * The whole-state equality of the lockstep proof has no simulation twin. The
   checker would need the list of every flop of both sides, which only the
   proof script builds. Simulation checks the comparator output

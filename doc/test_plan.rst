@@ -435,6 +435,28 @@ gate_job_disabled     Eight late samples on lane 0 of channel 0 during the
                       and shadow windows equal to the job model's re-centred
                       words with GATE_OFS 0. With it at 1 (set point 1) one step
                       of +1 tap during the job, GATE_OFS 1 in both windows.
+restore_limit         Six restores of set points 0 and 1 (gate and OSC steps),
+                      each stopped by the step limit in one of its steps: the
+                      CA_VREF restore MRW of a random channel held on offer past
+                      ``STEP_LIMIT`` (40,000), the limit (120) inside a SETTLE of
+                      255 after MRWs taken at once, the first calibration MRW of
+                      a channel's re-centre held, the OSC_START of a channel
+                      held, the limit (40,000) inside an OSC_RUNTIME of 65,535,
+                      and the OSC_LSB read of a channel held. Each restore runs
+                      against the job model until the stop. The test counts the
+                      WR_VREF MRWs or OSC_STARTs taken before the cycle ahead of
+                      the stop (the engines' job end with JOB_TIMEOUT) and fails
+                      its own stimulus if one is taken next to it, and the model
+                      gives the reported channel from that count or from the
+                      held channel. Checked against the model: every word on the
+                      trim bus and in the active window, ``TRAIN_STATUS``, the
+                      cleared ``SP_VALID`` bit, ``TRAIN_DONE`` and ``TRAIN_ERR``;
+                      and no ``RSP_ERR``, every shadow word of the set point
+                      unchanged, the held command taken after the stop and then
+                      the recovery MRWs of every channel with the defaults'
+                      Vref codes, and the DRAM's Vrefs at those codes. The set
+                      point is then retrained in place, which needs its
+                      ``SP_VALID`` clear. At NUM_CH 1, 2, 3 and 4.
 ===================== ============================================================
 
 In the simulator, ``make test`` with the NUM_CH 2 lines above and the
@@ -860,15 +882,28 @@ no block reset. A clear that fails is reported, and the block is then reset
 so that the remaining injections still run. The beats consumed during the
 drain are not judged by the model in these tests.
 
-The upset table names 22 state flops, ``drain_events_q`` included, so the
-22-injection lines of ``dv/tests/rsp.txt`` upset each flop once. Its
-19-injection lines leave three flops out in each run. The second copy of the
+The upset table names the 22 state flops of the filter, ``drain_events_q``
+included, and the two of the side's resynchronisation controller
+(``state_q`` and ``flush_count_q``), 24 in all. The 22-injection lines of
+``dv/tests/rsp.txt`` leave two flops out in each run and its 19-injection
+lines five. ``+FILTER_FIRST`` and ``+FILTER_SPAN`` fix the first flop and
+the number taken in turn, and the controller lines take only the two
+controller flops. A controller flip outside a kept clear must bring the
+fault like any other. With ``+RESYNC_UPSET`` a clear that is kept also
+meets a flip of one bit of controller A or B, 1 to 40 cycles after the
+clear. Its fall cycle is then not predicted, and ``FAULT_CLEAR`` is written
+again every 30,000 cycles while the fault stays latched, up to four writes.
+The fault must then fall, hold for 200 cycles and the set point must
+retrain against the model. The second copy of the
 FIFO_WR finish state (``finish_twin_q``) is not in the table, so no
 single-bit upset of it is run. An upset of
 a stale count (for example bit 7 of ``stale_q``) before a handshake under
 the fault holds that handshake's recovery commands until the count is given
 up and drained, about twice the ``STEP_LIMIT`` of 200,000 cycles, which the
-specification allows.
+specification allows. ``fault_filter_a`` seed 7 meets this with bit 0 of
+``live_q`` in a handshake: the recovery MRWs leave 400,014 cycles after the
+upset, past the testbench's 400,000-cycle handshake wait, and the line is an
+expected failure.
 
 Cover points
 ------------
