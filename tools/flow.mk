@@ -74,9 +74,10 @@ sim-run:
 # instead (tools/vlt_objects.mk). Those files hold the test sequences, while the
 # design and the scheduler stay at VLT_OPT.
 # Verilator skips an unchanged model only when its command line is the same, so its
-# own thread count is fixed and the job count goes to the compile alone.
+# own thread count depends on the cores this process may use (nproc follows the
+# affinity mask), at most 4, and never on the job count of the caller.
 VLT_BUILD_JOBS  ?= 2
-VLT_THREADS     ?= 4
+VLT_THREADS     ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 VLT_OPT         ?= -O2
 VLT_OPT_PROCESS ?= -O0
 VLT_USER_OPTS   ?=

@@ -297,7 +297,7 @@ def main():
     parser.add_argument("--rtl-f", default="rtl/mrw.f")
     parser.add_argument("--tb-dir", default="dv", help="folder of the <tb-top>.f lists")
     parser.add_argument("--out", default="build/test")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one run in s")
     parser.add_argument("--models", default="build/vlt", help="folder of the Verilator models")
     parser.add_argument("--vlt-opts", default="", help="Verilator options added to every model build")

@@ -8,7 +8,9 @@ override OPT_FAST   = $(VLT_OPT)
 override OPT_GLOBAL = $(VLT_OPT)
 
 # TESTBENCH PROCESSES
-VLT_PROCESS_OBJECTS := $(patsubst %.cpp,%.o,$(shell grep -l '^VlCoroutine ' *.cpp 2>/dev/null))
+# Only a file that defines a coroutine counts. The scheduler file declares every one of
+# them, and at -O0 it slowed every time step of a run.
+VLT_PROCESS_OBJECTS := $(patsubst %.cpp,%.o,$(shell grep -l '^VlCoroutine .*{$$' *.cpp 2>/dev/null))
 $(VLT_PROCESS_OBJECTS): override OPT_FAST = $(VLT_OPT_PROCESS)
 
 # The precompiled header is built at VLT_OPT, and the compiler refuses it at another level
