@@ -1287,8 +1287,7 @@ module mrw_tb
     case (test_name)
       "reg_access":    test_reg_access();
       "reset_traffic": test_reset_traffic();
-      "boot_random":   test_gate_train();
-      "gate_train":    test_gate_train();
+      "boot_random", "gate_train": test_gate_train();
       "freq_change":   test_freq_change();
       default: begin
         bit ran;

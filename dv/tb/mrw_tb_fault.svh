@@ -1643,13 +1643,14 @@ event  fx_test_done;
 initial begin
   forever begin
     @(fx_test_go);
+    // One call site per test task, because the task is inlined at every call
     case (fx_test)
-      "fault_engine_a": test_fault_engine(0);
-      "fault_engine_b": test_fault_engine(1);
-      "fault_filter_a", "fault_filter_b": begin
-        fx_filter_only = 1;
-        fx_filter_next = $urandom_range(FX_FILTER_VARS - 1);
-        test_fault_engine(fx_test == "fault_filter_b");
+      "fault_engine_a", "fault_engine_b", "fault_filter_a", "fault_filter_b": begin
+        if (fx_test inside {"fault_filter_a", "fault_filter_b"}) begin
+          fx_filter_only = 1;
+          fx_filter_next = $urandom_range(FX_FILTER_VARS - 1);
+        end
+        test_fault_engine(fx_test inside {"fault_engine_b", "fault_filter_b"});
       end
       "fault_filter_b_open": test_fault_filter_b_open();
       "fault_store_single": test_fault_store_single();

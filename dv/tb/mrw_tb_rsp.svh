@@ -865,12 +865,10 @@
     forever begin
       @(rp_test_go);
       case (rp_test)
-        "owed_stale":        rp_owed_test(0);
-        "owed_give_up":      rp_owed_test(1);
+        "owed_stale", "owed_give_up": rp_owed_test(rp_test == "owed_give_up");
         "rsp_unowed":        rp_unowed();
         "fifo_wr_abort":     rp_fifo_wr_abort();
-        "rsp_late":          rp_late(0);
-        "rsp_late_next_job": rp_late(1);
+        "rsp_late", "rsp_late_next_job": rp_late(rp_test == "rsp_late_next_job");
         "rsp_held_clear":    rp_held_clear();
         "rsp_stuck_valid":   rp_stuck_valid();
         default:             fail($sformatf("unknown response path test %s", rp_test));

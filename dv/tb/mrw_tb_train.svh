@@ -1398,26 +1398,37 @@
   initial begin
     forever begin
       @(train_go_steps);
-      case (train_test)
-        "train_full": test_train_steps(train_steps_arg(), 1);
-        "train_ca": test_train_steps(8'h01, 1);
-        "train_wl": test_train_steps(8'h02, 1);
-        "train_gate": test_train_steps(8'h04, 1);
-        "train_rd_dq": test_train_steps(8'h08, 1);
-        "train_rd_2d": test_train_steps(8'h10, 1);
-        "train_wr_dq": test_train_steps(8'h20, 1);
-        "train_wr_2d": test_train_steps(8'h40, 1);
-        "train_osc": test_train_steps(8'h80, 0);
-        "train_skip": begin
-          int skip;
-          skip = $urandom_range(7);
-          void'($value$plusargs("SKIP=%d", skip));
-          $display("step %0d disabled", skip);
-          test_train_steps(train_steps_arg() & ~(1 << skip), 1);
-        end
-        "train_time": test_train_time();
-        default: test_train_centring(train_steps_arg());
-      endcase
+      // One call site per test task, because the task is inlined at every call
+      begin
+        int steps;
+        bit centring;
+        steps    = -1;
+        centring = 1;
+        case (train_test)
+          "train_full": steps = train_steps_arg();
+          "train_ca": steps = 8'h01;
+          "train_wl": steps = 8'h02;
+          "train_gate": steps = 8'h04;
+          "train_rd_dq": steps = 8'h08;
+          "train_rd_2d": steps = 8'h10;
+          "train_wr_dq": steps = 8'h20;
+          "train_wr_2d": steps = 8'h40;
+          "train_osc": begin
+            steps    = 8'h80;
+            centring = 0;
+          end
+          "train_skip": begin
+            int skip;
+            skip = $urandom_range(7);
+            void'($value$plusargs("SKIP=%d", skip));
+            $display("step %0d disabled", skip);
+            steps = train_steps_arg() & ~(1 << skip);
+          end
+          "train_time": test_train_time();
+          default: test_train_centring(train_steps_arg());
+        endcase
+        if (steps >= 0) test_train_steps(steps, centring);
+      end
       ->train_test_done;
     end
   end
@@ -1426,9 +1437,8 @@
     forever begin
       @(train_go_cases);
       case (train_test)
-        "train_straddle": test_train_corner(0);
-        "train_narrow": test_train_corner(1);
-        "train_no_eye": test_train_corner(2);
+        "train_straddle", "train_narrow", "train_no_eye":
+          test_train_corner(train_test == "train_straddle" ? 0 : train_test == "train_narrow" ? 1 : 2);
         "train_stall": test_train_stall(train_steps_arg());
         "train_switch": test_train_switch(train_steps_arg());
         default: test_train_restore(train_steps_arg());
