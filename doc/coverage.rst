@@ -12,11 +12,25 @@ How it runs
 -----------
 
 ``make coverage`` uses one Verilator model for every testbench and parameter
-set that has a ``vlt`` line in the test list, and a second model of that set
-with the SRAM macro model (``rtl/sim/fakeram7_256x32.sv`` and the define
-``MRW_MACROS``) when the list holds a ``macros`` line for it. Every line of the
-list that uses one of these models is run against it, ``vlt`` or not, the
-training-step and parameter-range lists included.
+set that has a ``vlt`` line in the test list. Every line of the list that uses
+one of these models is run against it, ``vlt`` or not. At present these are
+the default build of ``mrw_tb``, ``mrw_eye_tb`` at the default and at
+``TAPS_PER_UI`` 100, ``mrw_secded_tb`` and the model self-test.
+
+The merge takes the lines of these builds from every list:
+``dv/tests/tests.txt`` and the lists it includes (``train.txt``, ``rsp.txt``,
+``scrub.txt``, ``drift.txt``, ``track.txt``, ``range.txt`` and
+``gate_job.txt``). It leaves out two kinds of line, which run in the
+simulator in ``make test`` only:
+
+* Lines at a parameter set without a ``vlt`` line (for example
+  ``-GNUM_CH=4 -GLANES_PER_CH=4``), because each set would be one more
+  top-level build.
+* The macro-build lines (``macros``, all in ``range.txt``). Under Verilator
+  they stop at time 0, because the testbench's shadow backdoor does not reach
+  the SRAM model, so a model of their own added a whole top-level build and
+  no data. Until the backdoor reaches the SRAM model, the target does not
+  build that model.
 
 The models are those of ``make test``. Every Verilator model is built with
 ``--coverage-line --coverage-user`` into ``build/vlt``, so the two targets
@@ -279,17 +293,19 @@ Line numbers below are source line numbers, as in ``uncovered.txt``.
 Known issues
 ------------
 
-* The seven macro-build lines and ``train_stall`` seed 16 fail under
-  Verilator and are left out of the figures (see Results). The cause of the
-  ``train_stall`` difference was not traced.
-* Verilator skips an unchanged model only when its command line is the same,
-  which is why its thread count is fixed. A stray build with another job
-  count regenerated the ``mrw_tb`` model during that run.
+* The seven macro-build lines fail under Verilator (see Results) and are no
+  longer run by the target. ``train_stall`` seed 16 fails under Verilator and
+  is left out of the figures. The cause of the ``train_stall`` difference was
+  not traced.
+* Verilator skips an unchanged model only when its command line is the same.
+  Its thread count follows the cores the run may use, so a second run held
+  to a different number of cores rebuilds every model.
 * The top-level coverage model is large. Its largest C++ file was 111 MB
   when measured with every file in one group, and an earlier attempt with the
   testbench points still on (167 MB) was stopped by the kernel when the
-  machine ran out of memory. A build now runs as many compiler processes as
-  there are jobs, and each of the largest takes 1 to 2 GB.
+  machine ran out of memory. With one call site per test task the largest is
+  64 MB. A build runs as many compiler processes as there are jobs, and each
+  of the largest takes 1 to 2 GB.
 * The fault-injection lines and the ``randinit`` lines of the default build
   carry ``vlt`` and count towards coverage. Their lines at other parameter
   sets stay simulator-only, because each parameter set is one more model

@@ -237,7 +237,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--results", default=None, help="results file, <out>/results.tsv by default")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit of one run in s")
     parser.add_argument("--ids", default="", help="comma-separated ids, all active rows by default")
     parser.add_argument("--mark", action="store_true",

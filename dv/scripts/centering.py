@@ -93,7 +93,7 @@ def main():
     parser.add_argument("--rtl-f", default="rtl/mrw.f")
     parser.add_argument("--tb-dir", default="dv")
     parser.add_argument("--out", default="build/centering")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--plusargs", default="", help="extra plusargs of every run")
     parser.add_argument("--reuse", action="store_true",

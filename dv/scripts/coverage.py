@@ -24,10 +24,12 @@ class CoverageError(Exception):
 # TEST SELECTION
 def select_runs(tests, all_builds):
     # Every testbench and parameter set with a vlt line is built once, and every line
-    # of the list that uses one of those builds runs against it. A macro-build line
-    # runs on the same build with the SRAM model, which is one more model.
+    # of the list that uses one of those builds runs against it. Macro-build lines are
+    # left out: under Verilator they stop at time 0, because the testbench's shadow
+    # backdoor does not reach the SRAM model, so their model would add a whole
+    # top-level build and no data. They run in the simulator in make test.
     measured = {(test.tb, tuple(test.params)) for test in tests if test.vlt or all_builds}
-    runs = [test for test in tests if (test.tb, tuple(test.params)) in measured]
+    runs = [test for test in tests if (test.tb, tuple(test.params)) in measured and not test.macros]
     builds = {}
     for test in runs:
         key = run_tests.model_key(test)
@@ -242,7 +244,7 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
     parser.add_argument("--cover-waivers", default="dv/coverage/cover_waivers")
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one build or run in s")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
@@ -279,6 +281,9 @@ def main():
     if not runs:
         print("coverage: error: no test line has a vlt build", file=sys.stderr)
         return 2
+    left_out = [test for test in tests if test.macros]
+    if left_out:
+        print(f"coverage: {len(left_out)} macro-build lines left out, they run in the simulator only")
     common = {"RTL_F": args.rtl_f, "TB_DIR": args.tb_dir, "C_FILES": " ".join(c_files)}
     models = os.path.normpath(args.models)
     times = run_tests.read_times(args.times)
