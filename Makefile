@@ -123,22 +123,30 @@ mutants: check-files check-sim-tool
 
 # CENTRING STATISTIC
 # Seeded channels trained on the full top level, split across parallel runs, with the
-# trained words compared with the true centres of the C channel routine. Runs outside
-# `make test` because it does not fit in that target's time.
-CENTERING_RUNS  ?= 100
-CENTERING_FLAGS ?=
+# trained words compared with the true centres of the C channel routine. The full
+# measurement of 200 channels is run for a release. CI runs the first
+# CENTERING_CI_RUNS runs of it against the same 95% bar, which one more missed channel
+# fails.
+CENTERING_RUNS    ?= 100
+CENTERING_CI_RUNS ?= 16
+CENTERING_FLAGS   ?=
 
-.PHONY: centering
+.PHONY: centering centering-ci
 centering: check-files check-sim-tool
 	@$(call require_tool,python3)
 	python3 dv/scripts/centering.py --runs $(CENTERING_RUNS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
 	  --tb-dir $(TB_DIR) --out $(BUILD)/centering --jobs $(JOBS) $(CENTERING_FLAGS)
 
+centering-ci: check-files check-sim-tool
+	@$(call require_tool,python3)
+	python3 dv/scripts/centering.py --runs $(CENTERING_CI_RUNS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
+	  --tb-dir $(TB_DIR) --out $(BUILD)/centering-ci --jobs $(JOBS) $(CENTERING_FLAGS)
+
 # COVERAGE
 # Line, branch and cover-point coverage of the RTL under Verilator, over every line of
-# the test list whose testbench and parameter set has a vlt line, macro-build lines
-# included. Cover points of the checkers that are never hit fail the target unless
-# COVER_WAIVERS lists them with a reason.
+# the test list whose testbench and parameter set has a vlt line, except the
+# macro-build lines (see the coverage notes). Cover points of the checkers that are
+# never hit fail the target unless COVER_WAIVERS lists them with a reason.
 COVERAGE_EXCL     ?= dv/coverage/exclusions
 COVER_WAIVERS     ?= dv/coverage/cover_waivers
 COVERAGE_FLAGS    ?=
@@ -154,7 +162,7 @@ coverage: check-files
 	  --times $(BUILD)/coverage/run_times.txt \
 	  --out $(BUILD)/coverage --jobs $(JOBS) $(COVERAGE_FLAGS)
 
-# The models alone, so that CI can build them beside the test target
+# The models alone, built or brought up to date without running a line
 coverage-models: check-files
 	@$(call require_tool,python3)
 	@$(call require_tool,$(VERILATOR))
