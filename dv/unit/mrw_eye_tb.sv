@@ -1376,120 +1376,37 @@ module mrw_eye_tb;
   // -------------------------------------------------------------------
   task automatic run_test();
     int count;
-    count = (TAPS_PER_UI > 128) ? 8 : 16;
+    int search_runs;
+    int grid_runs;
+    int kind;
+    count       = (TAPS_PER_UI > 128) ? 8 : 16;
+    search_runs = 0;
+    grid_runs   = 0;
+    kind        = GRID_BASIC;
+
+    // Run counts and settings of the whole test. Each test task is called from one
+    // place below, because Verilator inlines a task at every call.
     case (test_name)
-      "eye_basic":
-      for (int i = 0; i < count; i++) begin
-        config_basic();
-        run_search(-1, 0, 1'b0);
-      end
-      "eye_straddle":
-      for (int i = 0; i < count; i++) begin
-        config_straddle();
-        run_search(-1, 0, 1'b0);
-      end
-      "eye_noise":
-      for (int i = 0; i < count; i++) begin
-        config_noise();
-        run_search(-1, 0, 1'b0);
-      end
-      "eye_minrun":
-      for (int i = 0; i < count; i++) begin
-        config_min_run();
-        run_search(-1, 0, 1'b0);
-      end
-      "eye_twin":
-      for (int i = 0; i < count; i++) begin
-        config_twin();
-        run_search(-1, 0, 1'b0);
-      end
-      "eye_minrun0":
-      for (int i = 0; i < count; i++) begin
-        config_min_run_zero();
-        run_search(-1, 0, 1'b0);
-      end
-      // No coarse point, or no unit enabled: done without a probe
-      "eye_empty":
-      for (int i = 0; i < count; i++) begin
-        config_basic();
-        if (i % 2 == 0) cfg_points = 0;
-        else cfg_unit_en = 0;
-        run_search(-1, 0, 1'b0);
-      end
-      "eye_gate":
-      for (int i = 0; i < 2 * count; i++) begin
-        config_gate();
-        run_search(-1, 0, 1'b0);
-      end
-      "eye_edges":
-      for (int i = 0; i < 2 * count; i++) begin
-        config_edges();
-        run_search(-1, 0, 1'b0);
-      end
-      // Every other search is cleared or reset at a random probe, the next one must be clean
-      "eye_clear", "eye_reset":
-      for (int i = 0; i < count; i++) begin
-        config_random();
-        if (i % 2 == 0) run_search(pick(0, 20), pick(0, cfg_passes), test_name == "eye_reset");
-        else run_search(-1, 0, 1'b0);
-      end
+      "eye_basic", "eye_straddle", "eye_noise", "eye_minrun", "eye_twin", "eye_minrun0",
+          "eye_empty", "eye_clear", "eye_reset":
+      search_runs = count;
+      "eye_gate", "eye_edges", "eye_recenter": search_runs = 2 * count;
       "eye_random", "eye_taps100", "eye_taps256": begin
         if (test_name == "eye_taps100" && TAPS_PER_UI != 100)
           report_error($sformatf("eye_taps100 needs TAPS_PER_UI 100, built with %0d", TAPS_PER_UI));
         if (test_name == "eye_taps256" && TAPS_PER_UI != 256)
           report_error($sformatf("eye_taps256 needs TAPS_PER_UI 256, built with %0d", TAPS_PER_UI));
-        for (int i = 0; i < 2 * count; i++) begin
-          config_random();
-          run_search(-1, 0, 1'b0);
-        end
+        search_runs = 2 * count;
       end
-      // Closing-pass re-centre searches
-      "eye_recenter":
-      for (int i = 0; i < 2 * count; i++) begin
-        config_recenter();
-        if (i % 5 == 4) run_search(pick(0, 10), pick(0, cfg_passes), 1'b0);
-        else run_search(-1, 0, 1'b0);
-      end
-      // Rescans: narrow eyes at every alignment, no eye, straddles, noise
-      "eye_rescan_narrow": begin
+      "eye_rescan_narrow", "eye_rescan_mixed", "eye_rescan_straddle", "eye_rescan_noise": begin
         min_rescan_probes = 1;
-        for (int i = 0; i < count; i++) begin
-          config_rescan_narrow(i % 8);
-          run_search(-1, 0, 1'b0);
-        end
-      end
-      "eye_rescan_mixed": begin
-        min_rescan_probes = 1;
-        for (int i = 0; i < count; i++) begin
-          config_rescan_mixed();
-          run_search(-1, 0, 1'b0);
-        end
-      end
-      "eye_rescan_straddle": begin
-        min_rescan_probes = 1;
-        for (int i = 0; i < count; i++) begin
-          config_rescan_straddle();
-          run_search(-1, 0, 1'b0);
-        end
-      end
-      "eye_rescan_noise": begin
-        min_rescan_probes = 1;
-        for (int i = 0; i < count; i++) begin
-          config_rescan_noise();
-          run_search(-1, 0, 1'b0);
-        end
+        search_runs       = count;
       end
       "eye_rescan_random": begin
         min_rescan_probes = 1;
-        for (int i = 0; i < 2 * count; i++) begin
-          config_rescan_random();
-          if (i % 4 == 3) run_search(pick(0, 40), pick(0, cfg_passes), pick(0, 1) == 1);
-          else run_search(-1, 0, 1'b0);
-        end
+        search_runs       = 2 * count;
       end
-      // Vref grid driven together with the eye search
       "vref_grid", "vref_repeat", "vref_fine", "vref_ties", "vref_clamp": begin
-        int kind;
         case (test_name)
           "vref_repeat": kind = GRID_REPEAT;
           "vref_fine": kind = GRID_FINE;
@@ -1501,30 +1418,94 @@ module mrw_eye_tb;
         if (kind == GRID_REPEAT) min_halve_points = 1;
         if (kind == GRID_FINE) min_split_points = 1;
         if (kind == GRID_CLAMP) min_end_points = 1;
-        for (int i = 0; i < count / 2; i++) begin
-          config_grid(kind);
-          if (i % 2 == 0) grid_per_lane = 1;
-          else grid_per_lane = 0;
-          run_grid(-1);
-        end
+        grid_runs = count / 2;
       end
-      "vref_one_group": begin
+      "vref_one_group", "vref_clear": begin
         min_grid_points = 1;
-        for (int i = 0; i < count / 2; i++) begin
-          config_grid(pick(0, 4));
-          grid_per_lane = 0;
-          run_grid(-1);
-        end
-      end
-      "vref_clear": begin
-        min_grid_points = 1;
-        for (int i = 0; i < count / 2; i++) begin
-          config_grid(pick(0, 4));
-          run_grid((i % 2 == 0) ? pick(0, 8) : -1);
-        end
+        grid_runs       = count / 2;
       end
       default: report_error($sformatf("unknown test '%s'", test_name));
     endcase
+
+    // Eye searches
+    for (int i = 0; i < search_runs; i++) begin
+      int abort_at;
+      int abort_stage;
+      bit by_reset;
+      abort_at    = -1;
+      abort_stage = 0;
+      by_reset    = 1'b0;
+      case (test_name)
+        "eye_basic": config_basic();
+        "eye_straddle": config_straddle();
+        "eye_noise": config_noise();
+        "eye_minrun": config_min_run();
+        "eye_twin": config_twin();
+        "eye_minrun0": config_min_run_zero();
+        // No coarse point, or no unit enabled: done without a probe
+        "eye_empty": begin
+          config_basic();
+          if (i % 2 == 0) cfg_points = 0;
+          else cfg_unit_en = 0;
+        end
+        "eye_gate": config_gate();
+        "eye_edges": config_edges();
+        // Every other search is cleared or reset at a random probe, the next one must be clean
+        "eye_clear", "eye_reset": begin
+          config_random();
+          if (i % 2 == 0) begin
+            abort_at    = pick(0, 20);
+            abort_stage = pick(0, cfg_passes);
+            by_reset    = test_name == "eye_reset";
+          end
+        end
+        "eye_random", "eye_taps100", "eye_taps256": config_random();
+        // Closing-pass re-centre searches
+        "eye_recenter": begin
+          config_recenter();
+          if (i % 5 == 4) begin
+            abort_at    = pick(0, 10);
+            abort_stage = pick(0, cfg_passes);
+          end
+        end
+        // Rescans: narrow eyes at every alignment, no eye, straddles, noise
+        "eye_rescan_narrow": config_rescan_narrow(i % 8);
+        "eye_rescan_mixed": config_rescan_mixed();
+        "eye_rescan_straddle": config_rescan_straddle();
+        "eye_rescan_noise": config_rescan_noise();
+        default: begin
+          config_rescan_random();
+          if (i % 4 == 3) begin
+            abort_at    = pick(0, 40);
+            abort_stage = pick(0, cfg_passes);
+            by_reset    = pick(0, 1) == 1;
+          end
+        end
+      endcase
+      run_search(abort_at, abort_stage, by_reset);
+    end
+
+    // Vref grid driven together with the eye search
+    for (int i = 0; i < grid_runs; i++) begin
+      int abort_point;
+      abort_point = -1;
+      case (test_name)
+        "vref_one_group": begin
+          config_grid(pick(0, 4));
+          grid_per_lane = 0;
+        end
+        "vref_clear": begin
+          config_grid(pick(0, 4));
+          if (i % 2 == 0) abort_point = pick(0, 8);
+        end
+        default: begin
+          config_grid(kind);
+          if (i % 2 == 0) grid_per_lane = 1;
+          else grid_per_lane = 0;
+        end
+      endcase
+      run_grid(abort_point);
+    end
   endtask
 
   initial begin
