@@ -159,42 +159,53 @@ Build and run times
 
 A full training took 8 to over 30 minutes under Verilator when every model was
 compiled at ``-O0``, against seconds in the simulator. The models are now
-compiled at ``-O2``, except the C++ files above 4 MB, which stay at ``-O0``.
-Those files hold the initial processes of the testbenches, which Verilator
-cannot split, and they set the compile time: the main process of ``mrw_tb``
-alone is 80 MB of C++. The build options are listed in ``tools/README.rst``.
+compiled at ``-O2``, except the files that define a coroutine, which stay at
+``-O0``. Those files hold the initial processes of the testbenches, which
+Verilator cannot split, and they set the compile time. Verilator inlines a
+task at every call, so the dispatch of ``mrw_tb`` calls each test task from
+one place, and the eye search testbench runs every test through one search
+loop and one grid loop. Before that change the fault-test process of
+``mrw_tb`` was 117 MB of C++ and the model 356 MB, and the two largest files
+took the last 20 minutes of an eight-job build. Now they are 64 MB and 226 MB.
+The eye search testbench went from one 47 MB process to 24 MB. The build
+options are listed in ``tools/README.rst``.
 
-The figures below were taken on the eight-core machine while other jobs shared
-it, at a load average of 30 to 70 except the simulator run (about 3), so the
-wall times are pessimistic. The model
-figures come from the first form of the rule, in which the files above 4 MB
-were compiled at ``-O0`` and the slow files at ``-O2``. The present rule
-(every file that holds a coroutine at ``-O0``, slow files not optimised) has
-not been timed.
+The figures below were taken with each command held to two cores
+(``taskset -c 0,1`` or another pair) while seven other jobs shared the
+eight-core machine, at a load average of 15 to 40, so the wall times are
+pessimistic. Processor times are given where they were recorded.
 
-================================================= =============================== ==================================
-Measured                                          Figure                          Command or target
-================================================= =============================== ==================================
-``train_time`` seed 1, simulator, compile and run 8.2 s wall, 14.2 s processor    ``sim-run`` of ``tools/flow.mk``
-``train_time`` seed 1, Verilator, ``-O2`` model   141 s wall, 71 s processor      ``vlt-run`` of ``tools/flow.mk``
-``train_osc`` seed 1 (every step), Verilator      25 s wall                       ``make test JOBS=8``
-``train_full`` seed 26 (3 passes), Verilator      124 s wall                      ``make coverage JOBS=8``
-Full training, Verilator at ``-O0``               8 to over 30 min                earlier ``make coverage`` runs
-``mrw_tb`` model, 8 jobs                          2122 s                          ``make test JOBS=8``
-``mrw_eye_tb`` model, 8 jobs                      657 s, 631 s at TAPS_PER_UI 100 ``make test JOBS=8``
-``mrw_secded_tb``, self-test models               119 s, 42 s                     ``make test JOBS=8``
-``mrw_tb`` model, every file at ``-O2``           stopped at 9 min, 4 files left  ``vlt-build`` of ``tools/flow.mk``
-``mrw_tb`` model, former ``-O0`` build            stopped at 45 min, 2 files left former ``vlt-build``
-``make test``                                     2270 s                          ``make test JOBS=8``
-================================================= =============================== ==================================
+================================================= ================================== ==================================
+Measured                                          Figure                             Command or target
+================================================= ================================== ==================================
+``mrw_tb`` model, two cores                       533 s wall: Verilator 140 s, then  ``vlt-build`` of ``tools/flow.mk``,
+                                                  the compile, 64 MB file done 202 s ``VLT_BUILD_JOBS=2``
+                                                  after it started
+``mrw_eye_tb`` model, two cores                   339 s wall, of which its one       ``vlt-build``, ``VLT_BUILD_JOBS=2``
+                                                  47 MB process file took the last
+                                                  160 s alone
+``mrw_eye_tb`` model, one search loop             169 s wall, 71 s processor,        ``vlt-build``, ``VLT_BUILD_JOBS=2``
+                                                  largest file 24 MB
+``train_time`` seed 1, Verilator                  59 s processor, 267,618 cycles     ``vlt-run``
+``rate_switch`` seed 1, Verilator                 225 s processor, 1,074,451 cycles  ``vlt-run``
+``drift_residual`` seed 1, Verilator              148 s processor, 667,557 cycles    ``vlt-run``
+``train_full`` seed 4 (7 passes), Verilator       70 s processor, 369,484 cycles     ``vlt-run``
+24 ``mrw_eye_tb`` lines, Verilator               15 s processor together            ``vlt-run``
+``train_full`` seed 1, simulator                  8.4 s processor, 242,885 cycles    ``sim-run``
+A simulator run that stops at once                1.3 s processor                    ``sim-run``
+Scheduler file at ``-O2`` instead of ``-O0``      33.5 and 39.5 s against 37.6 and   ``train_time`` seed 1, 150,000
+                                                  41.0 s processor                   cycles, one core, two pairs
+================================================= ================================== ==================================
 
-The ``make test`` run had 323 passes, no failure and 4 expected failures.
-Its 270 simulator runs had all ended 1023 s after the start,
-while the ``mrw_tb`` model was still compiling, so the test target now waits
-on that one build. Its two largest files (96 MB and 52 MB with coverage on)
-took the last 20 minutes of it at ``-O0``. Note that the two simulators draw
-different channels from the same seed, so ``train_time`` seed 1 trains for
-215,113 DFI cycles in the simulator and 266,537 under Verilator.
+A Verilator run of the top level takes about 1 s of processor time per 4,500
+to 5,200 DFI cycles, the simulator about 1 s per 34,000 after its 1.3 s start,
+so a top-level line costs six to seven times as much under Verilator. The
+profile of ``train_time`` is spread over the design's combinational functions,
+which Verilator evaluates in the active region after every wake-up of a
+testbench process as well as after the clock edge. Note that the two
+simulators draw different channels from the same seed, so the cycle counts of
+a line differ between them (``train_time`` seed 1 trains for 215,113 DFI
+cycles in the simulator and 266,537 under Verilator).
 
 The models are built with coverage on because one build then serves both
 targets. The cost of the coverage counters to the run time was not measured
