@@ -181,12 +181,17 @@ Measured                                          Figure                        
 ``mrw_tb`` model, two cores                       533 s wall: Verilator 140 s, then  ``vlt-build`` of ``tools/flow.mk``,
                                                   the compile, 64 MB file done 202 s ``VLT_BUILD_JOBS=2``
                                                   after it started
+``mrw_tb`` model, scheduler file at ``-O2``       826 s wall, 532 s processor        ``vlt-build``, ``VLT_BUILD_JOBS=2``
+``mrw_secded_tb``, self-test models               31 s and 13 s processor            ``vlt-build``, ``VLT_BUILD_JOBS=2``
 ``mrw_eye_tb`` model, two cores                   339 s wall, of which its one       ``vlt-build``, ``VLT_BUILD_JOBS=2``
                                                   47 MB process file took the last
                                                   160 s alone
 ``mrw_eye_tb`` model, one search loop             169 s wall, 71 s processor,        ``vlt-build``, ``VLT_BUILD_JOBS=2``
                                                   largest file 24 MB
-``train_time`` seed 1, Verilator                  59 s processor, 267,618 cycles     ``vlt-run``
+``train_time`` seed 1, Verilator                  59 s processor, 267,618 cycles;    ``vlt-run``
+                                                  54 s with the scheduler at ``-O2``
+13 ``vlt`` lines of ``mrw_tb``, Verilator         1.4 to 24 s processor each, 4,700  ``vlt-run``
+                                                  to 5,100 cycles a second
 ``rate_switch`` seed 1, Verilator                 225 s processor, 1,074,451 cycles  ``vlt-run``
 ``drift_residual`` seed 1, Verilator              148 s processor, 667,557 cycles    ``vlt-run``
 ``train_full`` seed 4 (7 passes), Verilator       70 s processor, 369,484 cycles     ``vlt-run``
