@@ -195,7 +195,7 @@ Measured                                          Figure                        
 ``rate_switch`` seed 1, Verilator                 225 s processor, 1,074,451 cycles  ``vlt-run``
 ``drift_residual`` seed 1, Verilator              148 s processor, 667,557 cycles    ``vlt-run``
 ``train_full`` seed 4 (7 passes), Verilator       70 s processor, 369,484 cycles     ``vlt-run``
-24 ``mrw_eye_tb`` lines, Verilator               15 s processor together            ``vlt-run``
+24 ``mrw_eye_tb`` lines, Verilator                15 s processor together            ``vlt-run``
 ``train_full`` seed 1, simulator                  8.4 s processor, 242,885 cycles    ``sim-run``
 A simulator run that stops at once                1.3 s processor                    ``sim-run``
 Scheduler file at ``-O2`` instead of ``-O0``      33.5 and 39.5 s against 37.6 and   ``train_time`` seed 1, 150,000
