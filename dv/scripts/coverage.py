@@ -242,7 +242,7 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions")
     parser.add_argument("--cover-waivers", default="dv/coverage/cover_waivers")
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of one build or run in s")
     parser.add_argument("--min-line", type=float, default=90.0)
     parser.add_argument("--min-branch", type=float, default=90.0)
