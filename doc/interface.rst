@@ -371,7 +371,10 @@ Stores
   A shadow write takes effect at the next load of that set point.
 * The active bank holds the defined words of the active set point. The trim
   bus and the engines see it, and software reads it through the active
-  window. A single-bit error in an active word is corrected in place in the
+  window. Every training write or delta that changes an active word is
+  mirrored to the word's shadow slot of the active set point a few cycles
+  later, unless a load of that word comes first, and every pending mirror
+  write is drained before a bulk load or a set-point change. A single-bit error in an active word is corrected in place in the
   cycle it is seen, and never changes the trim bus.
 * An active word is poisoned from the first cycle its decode is
   uncorrectable until a load writes it (the safe-state default load, or the
@@ -683,8 +686,10 @@ The job, for a sampled index ``f``:
    loaded, ``SP_VALID[f]`` is cleared, so that the next handshake to ``f``
    trains it, and ``TRAIN_STATUS`` is written with the timeout, the channel
    and ``f``. The other channels keep their words, with the closing-pass
-   writes and gate steps made before the stop, and the shadow words of ``f``
-   are left as they were.
+   writes and gate steps made before the stop. A shadow word of ``f`` holds
+   its value from before the job, or the value of the job's last write to
+   that word if it was mirrored before the stop (see Stores). Software must
+   not rely on either, because ``SP_VALID[f]`` is clear.
 5. Otherwise ``f``'s defaults are loaded into every channel and ``f`` is
    trained. A training that ends without a timeout mirrors every word of
    ``f`` to shadow and then sets ``SP_VALID[f]``. A training stopped by a
