@@ -105,7 +105,8 @@ vlt-run:
 FLOW_HOME       ?= /opt/orfs/flow
 SYN_SDC         ?= syn/mrw_top.sdc
 SYN_MACROS      ?= 2
-SYN_DIR         = $(BUILD)/synth
+SYN_SEED        ?= 0
+SYN_DIR         ?= $(BUILD)/synth
 
 .PHONY: flow-synth
 flow-synth:
@@ -113,7 +114,8 @@ flow-synth:
 	@[ -f "$(SYN_SDC)" ] || { echo "error: $(SYN_SDC) does not exist" >&2; exit 1; }
 	@[ -d "$(FLOW_HOME)/platforms/asap7" ] || { echo "error: no ASAP7 platform under $(FLOW_HOME)" >&2; exit 1; }
 	@mkdir -p $(SYN_DIR)
-	FLOW_HOME=$(FLOW_HOME) $(SYN_TOOL) tools/synth.tcl $(SYN_DIR) $(RTL_F) $(SYN_SDC) $(SYN_MACROS) 2>&1 \
+	FLOW_HOME=$(FLOW_HOME) $(SYN_TOOL) tools/synth.tcl $(SYN_DIR) $(RTL_F) $(SYN_SDC) $(SYN_MACROS) \
+	  $(SYN_SEED) 2>&1 \
 	  | tee $(SYN_DIR)/synth.log
 
 # TOOL VERSIONS

@@ -1,9 +1,15 @@
 if {[llength $argv] < 3} {
-  error "usage: gatesyn tools/synth.tcl OUT_DIR RTL_F SDC \[MACROS\]"
+  error "usage: gatesyn tools/synth.tcl OUT_DIR RTL_F SDC \[MACROS\] \[SEED\]"
 }
-lassign $argv out_dir rtl_f sdc_file want_macros
+lassign $argv out_dir rtl_f sdc_file want_macros seed
 if {$want_macros eq ""} {
   set want_macros 2
+}
+if {$seed eq ""} {
+  set seed 0
+}
+if {![string is integer -strict $seed] || $seed < 0} {
+  error "synth: seed $seed is not a whole number"
 }
 
 if {![info exists ::env(FLOW_HOME)]} {
@@ -62,7 +68,8 @@ close $list_file
 read_rtl -top mrw_top -define MRW_MACROS {*}$rtl_files
 read_sdc $sdc_file
 
-synthesize
+# Seed 0 is the default draw of synthesize.
+synthesize -seed $seed
 
 # OUTPUTS
 file mkdir $out_dir
@@ -166,7 +173,7 @@ dict for {bus bits} $bus_bits {
 # REPORT
 set summary [open $out_dir/summary.txt w]
 foreach fh [list stdout $summary] {
-  puts $fh "synth: mrw_top, ASAP7 slow corner (RVT SS), clock 1875 ps"
+  puts $fh "synth: mrw_top, ASAP7 slow corner (RVT SS), clock 1875 ps, seed $seed"
   puts $fh [format "synth: worst setup slack  %10.1f ps" $wns]
   puts $fh [format "synth: total neg. slack   %10.1f ps" $tns]
   puts $fh [format "synth: failing endpoints  %10d" $failing_count]
