@@ -274,6 +274,16 @@ module mrw_tb
   int                     apb_gap_max;
   longint                 complete_rise_cycle;
 
+  // Training writes of a restore that changed a word, in the model's order
+  typedef struct {
+    longint      cycle;
+    int          ch;
+    int          slot;
+    logic [15:0] word;
+  } change_rec_t;
+
+  change_rec_t            sb_changes          [$];
+
   // Values set by the tasks on a rising edge, driven at the falling edge
   logic                   drv_apb_psel;
   logic                   drv_apb_penable;

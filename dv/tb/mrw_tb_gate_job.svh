@@ -553,6 +553,13 @@
   localparam int RL_SETTLE_LIMIT = 120;  // inside a SETTLE of 255 after fast MRWs
   localparam int RL_RUNTIME = 65_535;  // OSC_RUNTIME of the wait case
 
+  // The specification gives the mirror delay only as a few cycles, and the reported
+  // channel's default load at the stop drops a mirror still pending. A changing write of
+  // that channel within this many cycles of the stop may therefore be missing from shadow.
+  // 16 covers the mirrors of every word of one lane queued on the channel's bank behind a
+  // scrub step.
+  localparam int RL_MIRROR_WINDOW = 16;
+
   bit           rl_watch;
   bit           rl_hold_on;  // ready low for the held command, high for every other
   logic   [3:0] rl_hold_op;
@@ -562,6 +569,7 @@
   longint       rl_held_taken;
   longint       rl_wr_vref_taken[$];
   longint       rl_start_taken[$];
+  int           rl_window_words;  // shadow words checked against more than one value
 
   function automatic bit rl_is_held();
     return cmd_req_valid === 1'b1 && cmd_req_op == rl_hold_op && int'(cmd_req_ch) == rl_hold_ch &&
@@ -603,6 +611,7 @@
 
   // Restore of set point f, which is valid and not active, stopped in the given part
   task automatic rl_case(int f, rl_case_e part, int hold_ch);
+    int          gate_ops;
     int          model_part;
     int          count;
     int          ch;
@@ -659,6 +668,7 @@
     q_beat.delete();
     q_rec.delete();
     q_wr.delete();
+    gate_ops = tk_job_gate_ops;
     fork
       sb_job(f, 1);
     join_none
@@ -693,6 +703,9 @@
                      rl_held_taken, rl_stop));
     if (held && rl_held_taken < 0)
       fail($sformatf("%s: the command on offer at the stop was never taken", what));
+    if (tk_job_gate_ops != gate_ops)
+      fail($sformatf("stimulus: %s, %0d gate steps during the restore", what,
+                     tk_job_gate_ops - gate_ops));
 
     // Reported channel by the rule of the part, from the commands taken before t - 1
     unique case (part)
@@ -767,13 +780,54 @@
       for (int slot = 0; slot < SLOTS; slot++)
         if (slot_defined(slot)) exp_word[f][c][slot] = 16'(mrw_model_job_word(c, slot));
     check_trim_bus_words($sformatf("%s, after the stop", what), exp_word[f]);
+    begin
+      longint last_at;
+      last_at = -1;
+      foreach (sb_changes[i]) if (sb_changes[i].ch == ch) last_at = sb_changes[i].cycle;
+      $display("[%0d] %s: %0d word changes before the stop, last of ch %0d in cycle %0d", cycle,
+               what, sb_changes.size(), ch, last_at);
+    end
+    foreach (sb_changes[i])
+      if (sb_changes[i].cycle > rl_stop)
+        fail($sformatf("%s: training write to ch %0d slot %0d in cycle %0d, after the stop in %0d",
+                       what, sb_changes[i].ch, sb_changes[i].slot, sb_changes[i].cycle, rl_stop));
     for (int c = 0; c < NUM_CH; c++)
       for (int slot = 0; slot < SLOTS; slot++)
         if (slot_defined(slot)) begin
+          logic [15:0] settled;
+          logic [15:0] late[$];
           apb_expect(active_addr(c, slot), {16'h0, exp_word[f][c][slot]}, 32'hFFFF_FFFF,
                      $sformatf("%s: active ch %0d slot %0d", what, c, slot));
-          apb_expect(shadow_addr(c, f, slot), {16'h0, exp_shadow[f][c][slot]}, 32'hFFFF_FFFF,
-                     $sformatf("%s: shadow ch %0d slot %0d left as it was", what, c, slot));
+
+          // Shadow word from the model's changing writes before the stop
+          settled = exp_shadow[f][c][slot];
+          late.delete();
+          foreach (sb_changes[i])
+            if (sb_changes[i].ch == c && sb_changes[i].slot == slot &&
+                sb_changes[i].cycle <= rl_stop) begin
+              if (c == ch && sb_changes[i].cycle >= rl_stop - RL_MIRROR_WINDOW)
+                late.push_back(sb_changes[i].word);
+              else settled = sb_changes[i].word;
+            end
+          if (late.size() == 0) begin
+            apb_expect(shadow_addr(c, f, slot), {16'h0, settled}, 32'hFFFF_FFFF,
+                       $sformatf("%s: shadow ch %0d slot %0d", what, c, slot));
+          end else begin
+            // Mirrors drain in order, so the load may have dropped any tail of them
+            bit    found;
+            string values;
+            rl_window_words++;
+            apb_read(shadow_addr(c, f, slot), data);
+            found  = data[15:0] == settled;
+            values = $sformatf("0x%04h", settled);
+            foreach (late[i]) begin
+              if (data[15:0] == late[i]) found = 1;
+              values = {values, $sformatf(" 0x%04h", late[i])};
+            end
+            if (!found)
+              fail($sformatf("%s: shadow ch %0d slot %0d is 0x%04h, expected one of %s", what, c,
+                             slot, data[15:0], values));
+          end
         end
     expected = mrw_model_job_train_status();
     apb_expect(REG_TRAIN_STATUS, 32'(expected), 32'h0000_77FF, $sformatf("%s: TRAIN_STATUS", what));
@@ -809,10 +863,13 @@
     train_job(1, 0);
     check_job(1);
     active = 1;
+    rl_window_words = 0;
     for (int p = 0; p < 6; p++) begin
       rl_case(1 - active, rl_case_e'(p), $urandom_range(NUM_CH - 1));
       active = 1 - active;
     end
+    $display("restore_limit: %0d shadow words written within %0d cycles of the stop", rl_window_words,
+             RL_MIRROR_WINDOW);
   endtask
 
   // ---------------------------------------------------------------------

@@ -186,6 +186,7 @@
       for (int ch = 0; ch < NUM_CH; ch++)
       for (int slot = 0; slot < SLOTS; slot++) words[128*ch+slot] = int'(exp_shadow[f][ch][slot]);
       mrw_model_restore_begin_regs(f, words);
+      sb_changes.delete();
     end else begin
       mrw_model_job_begin_regs(f);
     end
@@ -213,6 +214,17 @@
             fail($sformatf("f %0d event %0d: trim write %0d cycles after the previous event, at least %0d",
                            f, sb_events, wr.cycle - last_at, ev[6]));
           last_at = wr.cycle;
+
+          // Words of the channel this write changed, kept for the shadow check of a stopped restore
+          if (restore)
+            for (int slot = 0; slot < SLOTS; slot++) begin
+              int now;
+              now = mrw_model_job_word(ev[0], slot);
+              if (slot_defined(slot) && now != words[128*ev[0]+slot]) begin
+                sb_changes.push_back('{cycle: wr.cycle, ch: ev[0], slot: slot, word: 16'(now)});
+                words[128*ev[0]+slot] = now;
+              end
+            end
         end
 
         EV_CMD: begin
