@@ -451,11 +451,20 @@ restore_limit         Six restores of set points 0 and 1 (gate and OSC steps),
                       held channel. Checked against the model: every word on the
                       trim bus and in the active window, ``TRAIN_STATUS``, the
                       cleared ``SP_VALID`` bit, ``TRAIN_DONE`` and ``TRAIN_ERR``;
-                      and no ``RSP_ERR``, every shadow word of the set point
-                      unchanged, the held command taken after the stop and then
-                      the recovery MRWs of every channel with the defaults'
-                      Vref codes, and the DRAM's Vrefs at those codes. The set
-                      point is then retrained in place, which needs its
+                      and no ``RSP_ERR``, the held command taken after the stop
+                      and then the recovery MRWs of every channel with the
+                      defaults' Vref codes, and the DRAM's Vrefs at those codes.
+                      Every shadow word of the set point holds the value of the
+                      job model's last write that changed it before the stop,
+                      or its value from before the job when no write changed
+                      it. A changing write of the reported channel within
+                      ``RL_MIRROR_WINDOW`` (16) cycles of the stop may be
+                      missing, because the default load drops a pending mirror,
+                      and the test prints how many words took that allowance.
+                      No word did in the four list lines, whose last changing
+                      write of the reported channel is at least 40,000 cycles
+                      before the stop, so that branch is not exercised by them.
+                      The set point is then retrained in place, which needs its
                       ``SP_VALID`` clear. At NUM_CH 1, 2, 3 and 4.
 ===================== ============================================================
 
