@@ -461,6 +461,14 @@ windows, windows straddling a UI boundary, noisy edges, twin windows for the
 tie rule, windows at the scan edges, clear and reset in mid search, and
 ``TAPS_PER_UI`` of 32, 64, 100 and 256.
 
+``eye_band`` drives the fine scans below the failing coarse point. The first
+probe at a chosen position fails every vote, which puts a failing coarse
+point inside the jitter band below the chosen run and makes a write-leveling
+lane that is high at ``R0`` fail its coarse probe there. The test also has
+narrow eyes found only by a rescan with ``S'`` below ``2F`` and left scans
+clipped at 0. It fails when no write-leveling lane without a transition is
+reached.
+
 Training
 --------
 
