@@ -226,7 +226,10 @@ it was applied) and checks, in order per lane:
   ``48 * NUM_CH`` cycles when no step was computed;
 * the tracking commands of a channel in order, each first offered with its
   window open, the read at least ``OSC_RUNTIME`` after the start, and no
-  command of another channel between the two MRRs.
+  command of another channel between the two MRRs. An MRR first offered
+  before its measurement was cancelled (loop stopped or window given up)
+  stays on offer, so it may be taken after the cancel. Its response is not
+  converted and no further read of that measurement may follow.
 
 The closing pass hands each channel to gate tracking after its re-centre.
 The job model marks the hand-over in its event stream after the channel's

@@ -51,6 +51,7 @@
   bit          tk_rsp_mid      [NUM_CH];
   bit          tk_offer_on;
   longint      tk_offer_cycle;
+  bit          tk_offer_read;   // oscillator read first offered in its measurement's turn
   int          tk_prev_xfer_ch;
   int          tk_prev_xfer_part;
   int          tk_open_wait;
@@ -236,6 +237,7 @@
       tk_offer_on    = 1;
       tk_offer_cycle = cycle;
       ch             = int'(cmd_req_ch);
+      tk_offer_read  = 0;
       if (tk_on && tk_synced && ch < NUM_CH) begin
         bit tracking;
         tracking = cmd_req_op == CMD_OSC_START ||
@@ -253,6 +255,9 @@
             $display("[%0d] tk: ch %0d OSC_START offered, write steps 0x%0h pending", cycle, ch,
                      mrw_model_track_write_pending(ch));
         end
+        tk_offer_read = cmd_req_op == CMD_MRR &&
+            ((cmd_req_mr_addr == mrt_addr[MRT_OSC_LSB] && tk_phase[ch] == TK_STARTED) ||
+             (cmd_req_mr_addr == mrt_addr[MRT_OSC_MSB] && tk_phase[ch] == TK_LSB));
         if (cmd_req_op == CMD_MRR && cmd_req_mr_addr == mrt_addr[MRT_OSC_LSB] &&
             tk_phase[ch] == TK_STARTED &&
             cycle - tk_start_taken[ch] < longint'(tk_reg(fsp_addr(tk_fsp, FSP_TRACK_CFG)) >>> 16))
@@ -274,17 +279,29 @@
         tk_closed[ch]      = 0;
         if (tk_force[ch].size() > 0) tk_force_now[ch] = tk_force[ch].pop_front();
       end else if (cmd_req_op == CMD_MRR && cmd_req_mr_addr == mrt_addr[MRT_OSC_LSB]) begin
-        if (tk_phase[ch] != TK_STARTED)
-          fail($sformatf("ch %0d: OSC_LSB read without its OSC_START", ch));
-        tk_phase[ch] = TK_LSB;
-        part         = 1;
+        // A read first offered before its measurement was cancelled stays on offer until it
+        // is taken. Its response is not converted, and no read of that measurement follows.
+        if (tk_phase[ch] == TK_IDLE && tk_offer_read) begin
+          $display("[%0d] ch %0d: OSC_LSB read of a cancelled measurement taken, on offer since cycle %0d",
+                   cycle, ch, tk_offer_cycle);
+        end else begin
+          if (tk_phase[ch] != TK_STARTED)
+            fail($sformatf("ch %0d: OSC_LSB read without its OSC_START", ch));
+          tk_phase[ch] = TK_LSB;
+          part         = 1;
+        end
       end else if (cmd_req_op == CMD_MRR && cmd_req_mr_addr == mrt_addr[MRT_OSC_MSB]) begin
-        if (tk_phase[ch] != TK_LSB)
-          fail($sformatf("ch %0d: OSC_MSB read without its OSC_LSB read", ch));
         if (tk_prev_xfer_ch != ch || tk_prev_xfer_part != 1)
           fail($sformatf("ch %0d: a command came between the two oscillator reads", ch));
-        tk_phase[ch] = TK_MSB;
-        part         = 2;
+        if (tk_phase[ch] == TK_IDLE && tk_offer_read) begin
+          $display("[%0d] ch %0d: OSC_MSB read of a cancelled measurement taken, on offer since cycle %0d",
+                   cycle, ch, tk_offer_cycle);
+        end else begin
+          if (tk_phase[ch] != TK_LSB)
+            fail($sformatf("ch %0d: OSC_MSB read without its OSC_LSB read", ch));
+          tk_phase[ch] = TK_MSB;
+          part         = 2;
+        end
       end
     end
     if (tk_debug)
@@ -731,6 +748,9 @@
         if (!wr_run && !tk_wr_run_hist[1] && !tk_wr_run_hist[2]) begin
           mrw_model_track_stop(1, 0);
           for (int ch = 0; ch < NUM_CH; ch++) begin
+            if (tk_debug && tk_phase[ch] != TK_IDLE)
+              $display("[%0d] tk: ch %0d measurement in phase %0d cancelled, the loop is off", cycle,
+                       ch, tk_phase[ch]);
             tk_phase[ch]       = TK_IDLE;
             tk_steps_check[ch] = -1;
             tk_sure_from[ch]   = -1;
@@ -820,6 +840,7 @@
     tk_debug          = $test$plusargs("TK_DEBUG");
     tk_bus_live_prev  = 0;
     tk_offer_on       = 0;
+    tk_offer_read     = 0;
     tk_prev_xfer_ch   = -1;
     tk_prev_xfer_part = 0;
     tk_open_wait      = 0;
