@@ -8,9 +8,12 @@ the amended plan added DR-16 to DR-21, and reviews of the landed RTL and
 testbench added DR-22 to DR-28. A code review of the feature-complete RTL,
 with a synthesis run at the slow corner, added DR-29 to DR-34, and a review
 of the specification changes that fixed them, by a reviewer who had only the
-requirements and the specification, added DR-35 to DR-41. The specification
-carries every fix below. The last column names the test or run that shows
-the fix, or says that none does yet.
+requirements and the specification, added DR-35 to DR-41. A code review of
+that state with a synthesis run added DR-42 to DR-48, and a review of the new
+edge rule, again by a reviewer who had only the requirements and the
+specification, added DR-49 to DR-53. The specification carries every fix
+below. The last column names the test or run that shows the fix, or says
+that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -54,7 +57,7 @@ the fix, or says that none does yet.
    * - DR-07
      - high
      - An eye narrower than the coarse step gets its default.
-     - F counts taps, a bit with no qualifying run is rescanned at half the step, fine windows are S + F - 1 long.
+     - F counts taps and a bit with no qualifying run is rescanned at half the step. The fine scans are now S + 2F - 1 long (DR-49).
      - ``eye_rescan_narrow``, ``eye_rescan_mixed`` (narrow eyes at every alignment against the coarse grid, against the reference model), ``train_narrow``
    * - DR-08
      - high
@@ -80,12 +83,12 @@ the fix, or says that none does yet.
      - high
      - Channels trained one after another drift apart before the first window.
      - Baseline after the final write eye and a closing pass on every channel before ``dfi_init_complete``.
-     - ``drift_residual`` (drift from before the first init, every write DQ and gate trim against the true centre from ``dfi_init_complete`` on): met in the default build, missed at NUM_CH 4 and at TAPS_PER_UI 256 because the closing pass serves the channels one after another (listed in the README)
+     - ``drift_residual`` (drift from before the first init, every write DQ and gate trim against the true centre from ``dfi_init_complete`` on): met in the default build, at NUM_CH 4 and at TAPS_PER_UI 256 at 533 and 4266 MT/s
    * - DR-13
      - medium
      - A valid 20-tap eye can miss the coarse-run rule.
      - As DR-07.
-     - ``make centering``: 199 of 200 seeded channels within 2 taps
+     - ``make centering``: 199 of 200 seeded channels within 2 taps in the default build
    * - DR-14
      - medium
      - Oscillator quantization grows with taps per UI.
@@ -188,9 +191,9 @@ the fix, or says that none does yet.
      - ``gate_phyupd`` (ctrlupd never raised, oscillator tracking off, every gate step applied within the bound plus the grant time), ``gate_phyupd_withhold`` (request withheld past its time-out)
    * - DR-34
      - high
-     - At TAPS_PER_UI 256 and 4266 MT/s the device model's jitter reaches T/32, 8 taps against the 2-tap figure. Near an edge a position passes or fails its majority vote by chance, and the edge rule takes the first window of F passing votes wherever it falls in that band, so each edge, and write leveling most, can be several taps off.
-     - Not fixed. P is at most 7, and with P = 7 ``make centering`` at TAPS_PER_UI 256 gave 117 of 200 channels within 2 taps, misses of 3 to 6 taps. A larger F only moves the edge to the end of the band. A model of the specified rules suggests taking each edge from the passes counted over its fine scan instead (195 to 198 of 200 channels), which changes the specification, the reference model and the eye search together.
-     - ``rate_switch`` seed 2 and ``drift_residual`` seed 3 (expected failures), ``make centering`` with ``CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"``
+     - At TAPS_PER_UI 256 and 4266 MT/s the device model's jitter reaches T/32, 8 taps against the 2-tap figure. Near an edge a position passes or fails its majority vote by chance, and the edge rule took the first window of F passing votes wherever it fell in that band, so each edge, and write leveling most, could be several taps off.
+     - Each edge is placed from the number of passing votes counted over its fine scan, on the positions between the failing coarse point and the split point. With the jitter symmetric about the edge the count is unbiased, and a chance vote moves the edge by one tap. ``MIN_RUN`` must be at least the width of the jitter band, and the specification gives the settings of a TAPS_PER_UI 256 build.
+     - ``make centering``: 199 of 200 channels in the default build, and 183 of 200 at TAPS_PER_UI 256 (was 117, still short of 95%, see the README); ``rate_switch`` seed 2 and ``drift_residual`` seeds 1 and 3 now pass
    * - DR-35
      - high
      - With the fault latched, an upset makes filter B alone hold a FIFO_WR open (or a stale count). A fault clear waits for both copies to be idle, but beat 1 is offered only when filter A asks, so B's state never clears, later clears are ignored and only a block reset recovers.
@@ -226,6 +229,66 @@ the fix, or says that none does yet.
      - A stuck ``cmd_rsp_valid`` keeps a drain open for ever, and the recovery commands that wait for it do not count that wait towards their ``STEP_LIMIT``, so the handshake never completes.
      - Only the first ``20 * NUM_CH`` beats and taken commands of draining channels after the last entry extend the drain, so a drain ends at most ``(20 * NUM_CH + 1) * SL`` cycles after it was last entered.
      - ``rsp_stuck_valid`` (``cmd_rsp_valid`` held high through a give-up, the drain ends and the handshake completes)
+   * - DR-42
+     - high
+     - ``make synth`` at the slow corner missed the 1.875 ns clock by 11.9 ps: the closing-pass correction took the difference of two 32-bit quotients, rounded it and took its magnitude in the cycle the dividers finished, and the sequencer's control register fed an active word of the trim driver through the training write's word select.
+     - Partly fixed. The quotient difference and its decrement are kept in registers and updated by shifts and selection, one quotient bit a cycle, with both roundings prepared a cycle ahead, so the correction path has over 130 ps of slack. The trim driver's delta datapath is its own unit. The training write already leaves the sequencer from a register, and the path that remained ran from the program counter through the command decode. A flop that holds the decoded command and a separate eye-search abort were tried and not kept, because the synthesis result moves by up to about 250 ps with its random draw and the default draw got worse. On the final RTL the default draw misses by 26.4 ps in the eye units' operation fan-out (see the README).
+     - ``make synth``; the correction checker's assertions (kept difference equal to the plain subtraction, rounded offset equal to the old formula) in the closing-pass, drift and track lines
+   * - DR-43
+     - medium
+     - At NUM_CH 1 or 3 a channel index can reach past ``grant_lost`` in the drift tracker, and the Vref search's scoring walk at 24 units and the RAM wrapper's flop array at a depth of 480 words can read past their arrays. The read is undefined, the two lockstep copies resolve it differently, and the lockstep proof had to tie every undefined value to zero.
+     - Every index is held in range in the RTL (extra always-zero entries, a count held at the last unit, an out-of-range address that drops its write and reads zero). The index listing script reads every select of the ten lint builds.
+     - The lockstep proof with undefined values free (k-induction, k = 4); the same proof on the old drift tracker fails
+   * - DR-44
+     - high
+     - The controller that drains and resets both response-filter copies on a fault clear was kept once and was in no signature, so an upset of it could reset both copies during a job and drop owed counts unseen.
+     - One controller a side, copy B two cycles late on delayed inputs, compared by the comparator as a seventh group. A clear that finds a controller draining starts the drain again.
+     - ``fault_filter_a`` seeds 5, 7 and 9 and ``fault_filter_b`` seeds 6 and 8 (controller flops upset, safe state within 7 cycles, clear held, retraining against the model); seed 7 is an expected failure for a separate cause (see the README)
+   * - DR-45
+     - medium
+     - A restore stopped by its step limit set no ``TRAIN_STATUS``, loaded no defaults and sent no recovery commands, and its Vref MRWs ran under no step limit at all.
+     - A stopped restore ends as a stopped training does: the reported channel's defaults, ``SP_VALID[f]`` cleared, ``TRAIN_STATUS`` with the timeout, and the recovery MRWs. The restore MRWs and their settle wait are one step under the limit whatever ``STEP_EN`` holds.
+     - ``restore_limit`` seeds 1 to 4 (a stop in each part of a restore at NUM_CH 1 to 4, every word, status, interrupt and DRAM Vref against the model); the test fails on the old DFI unit
+   * - DR-46
+     - low
+     - ``mrw_trim_driver.sv`` had 738 non-blank lines, above the 600-line guide for a module.
+     - The delta datapath (lane check, shared delay and offset adders, saturation flags) is its own unit, ``mrw_trim_delta``.
+     - ``make lint``, ``make elab``, the window, delta-size and decode proofs, mutants M08, M18, M24 and M36, the driver, delta, fault and tracking lines
+   * - DR-47
+     - medium
+     - Four test gaps: no test trained a channel without a CA eye or a lane without a write-leveling transition (two cover points were waived), ``train_stall`` seed 16 read 0x300 under Verilator against 0x100 in the simulator, the seven macro-build lines stopped at time 0 under Verilator, and the tests of the previous round's fixes had not been run on the unfixed RTL.
+     - ``train_no_ca_eye``, ``train_no_wl_edge`` and ``train_broken`` check status and words against the model, and the waivers are gone. ``train_stall`` expected channel 0 where the specification reports the channel of the command left on offer, which depends on the simulator's random draws; it now takes that channel. The shadow backdoor reaches the SRAM model through its own access functions in both simulators. Every fix test fails on the parent of its fix commit except ``rsp_held_clear``, whose finding changed no RTL.
+     - the new lines and their Verilator runs; the parent runs are listed in the test plan
+   * - DR-48
+     - high
+     - Write leveling took the largest run of high feedback. The feedback repeats every clock period, and jitter can give the next period's run one more coarse point, so 2 of 200 default-build channels locked one clock period late, a write timing error on a real device.
+     - The WL step takes the first qualifying run after a failing coarse point, the first 0-to-1 transition of the sweep.
+     - ``train_wl_period`` for channel seeds 100015 and 100088 (every lane within a UI of its true edge, in the run within 1 tap), ``make centering``
+   * - DR-49
+     - high
+     - The left fine scan started at ``c_k1 - S + 1``. When the failing coarse point ``c_k1 - S`` lay in the jitter band and failed by chance, the passing positions below it were never probed and were counted as fails, so one vote moved the edge by up to ``2j - 1`` taps, and in rescans with ``S < 2j`` the band never fitted at all.
+     - The left scan starts at ``c_k1 - S - F + 1`` and the right scan ends at ``c_k2 + S + F - 1``, so with ``F`` at least the band width the band around a chance-failed coarse point is inside the count.
+     - ``eye_band`` seeds 91 to 94 (a chance fail at ``c_k1 - S`` against the reference model), ``make centering``
+   * - DR-50
+     - medium
+     - With a chosen run of one coarse point, the split point is that point. When it lies in the jitter band of an edge, the chance votes across the split are counted for the other edge, so both edges move by about ``j / 4`` in the same direction (2 taps at TAPS_PER_UI 256) in an eye narrower than about ``2S``.
+     - Not fixed. The specification states the limit. The eyes of the centring figure span several coarse points.
+     - none
+   * - DR-51
+     - high
+     - In write leveling, a coarse point at ``R0`` in the high phase that fails by chance makes the run after it look like a transition, and the left edge comes out at the start of the scan, half a clock period from any transition.
+     - A lane that passes every probe of its left fine scan has shown no transition and gets its default with the step's error bit. ``R0`` must not lie within the jitter band of a rising transition.
+     - ``eye_band`` seeds 91 to 94 (write-leveling lanes without a transition against the reference model)
+   * - DR-52
+     - medium
+     - The closing pass splits the re-centre at the gate word, so a gate window that has drifted by more than half its width is seen on one side only, and its centre comes out half the window width from the gate word.
+     - Not fixed. The specification states the limit. At 1 tap per 20,000 cycles a job drifts by far less than half a gate window.
+     - none
+   * - DR-53
+     - medium
+     - With ``PASSES`` 1 one noisy compare inside an eye fails a coarse point and splits the run, and the centre moves by several taps.
+     - The settings table allows ``PASSES`` 3 to 7 in the default build, and the specification states what 1 does.
+     - wording only, no test
 
 Two points were decided rather than found. Safe-state entry loads the
 defaults at once, outside any window, because a safe state outranks glitch-free
