@@ -613,10 +613,13 @@ function automatic void fx_check_recovery_body(int f, string what);
   fx_cmd_mark = q_cmd.size();
 endfunction
 
+// An upset of an owed count in a handshake gives up after one STEP_LIMIT and then holds
+// the recovery MRWs in the drain for up to one more, so the wait allows five of the
+// 200,000-cycle limits the fault tests use.
 task automatic fx_wait_complete(string what);
   longint start;
   start = cycle;
-  while (dfi_init_complete !== 1'b1 && cycle - start < 400_000) @(posedge clk);
+  while (dfi_init_complete !== 1'b1 && cycle - start < 1_000_000) @(posedge clk);
   if (dfi_init_complete !== 1'b1) fail($sformatf("%s: handshake never completed", what));
   @(posedge clk);
   freq_hs = 0;
@@ -1532,6 +1535,7 @@ task automatic test_fault_store_double();
   int          info_fsp;
   int          clean;
   logic [31:0] data;
+  logic [31:0] scrub_cfg;
   fx_boot(NUM_FSP);
   fx_setup(NUM_FSP);
   fx_train(0, 1, 32'h0);
@@ -1597,7 +1601,12 @@ task automatic test_fault_store_double();
   fx_hold = 1;
   fx_recover(active);
 
-  // MR table read by the engine during training of set point 0, which lost its valid bit
+  // MR table read by the engine during training of set point 0, which lost its valid bit.
+  // The scrubber is stopped first, because its table walk would otherwise find the entry
+  // before the engine reads it whenever the job's length puts the walk there.
+  apb_read(REG_SCRUB_CFG, scrub_cfg);
+  apb_write(REG_SCRUB_CFG, 32'h0);
+  repeat (4) @(posedge clk);
   entry = $urandom_range(int'(MRT_RDQCAL_INV), int'(MRT_RDQCAL_LO));
   fx_flip(FX_STORE_MRT, 0, 0, entry, fx_flip_mask(2));
   repeat (20) @(posedge clk);
@@ -1617,6 +1626,7 @@ task automatic test_fault_store_double();
   fx_hold_snapshot();
   fx_hold = 1;
   fx_recover(0);
+  apb_write(REG_SCRUB_CFG, scrub_cfg);
 
   // Default table, locked, APB read of a row that is not active
   apb_write(REG_CTRL, 32'h1);
