@@ -21,19 +21,19 @@ Builds
 Build        Top module           Cells after synthesis Copies in ``mrw_top``
 ============ ==================== ===================== =====================
 ``safe``     ``mrw_safe_state``   217                   1
-``dfi``      ``mrw_dfi_ctrl``     651                   1
+``dfi``      ``mrw_dfi_ctrl``     658                   1
 ``filter``   ``mrw_rsp_filter``   1,039                 2
 ``recovery`` ``mrw_recovery``     1,103                 1
 ``store``    ``mrw_trim_store``   1,060 and 2 macros    1
 ``regs``     ``mrw_apb_regs``     19,053                1
-``engine``   ``mrw_train_engine`` 25,458                2
-``driver``   ``mrw_trim_driver``  34,604                1
+``engine``   ``mrw_train_engine`` 28,209                2
+``driver``   ``mrw_trim_driver``  34,816                1
 ============ ==================== ===================== =====================
 
 Counting both copies of the engine and of the response filter, these units
-make up 109,682 of the 114,948 cells that ``make synth`` gives for the default
+make up 115,403 of the 119,888 cells that ``make synth`` gives for the default
 build (*Morwong-PHY*, section "Results").
-The rest, about 5,300 cells, is the lockstep comparator with the state
+The rest, about 4,500 cells, is the lockstep comparator with the state
 signatures, the reset synchronizer and the glue of ``mrw_top``, which no build
 covers. The set holds the deepest logic of the block (the eye search,
 sequencer and divider of the engine), its widest register bank (the active
@@ -165,8 +165,9 @@ Results
 -------
 
 All eight builds were run by one ``make -k pnr`` on the RTL of commit
-``77ad8e2`` with the layout files of commit ``a5f153e``, and took 13 minutes
-10 seconds on three cores of a shared machine. Every build met every check.
+``1f6216d`` with the layout files of this
+commit, on three cores of a machine shared with the test runs. Every build met
+every check.
 
 .. list-table::
    :header-rows: 1
@@ -198,15 +199,15 @@ All eight builds were run by one ``make -k pnr`` on the RTL of commit
      - ``make pnr``
      - 2026-12-21
    * - ``dfi``
-     - 924
+     - 932
      - 119
-     - 458.8 / 0.0
-     - 37.8 / 0.0
-     - 619.1 / 0.0
-     - 9.5 / 0.0
-     - 37.8 / 2.9
+     - 471.1 / 0.0
+     - 43.2 / 0.0
+     - 620.1 / 0.0
+     - 10.1 / 0.0
+     - 43.2 / 3.3
      - 0 / 0
-     - 0 of 1,029
+     - 0 of 1,037
      - pass
      - ``make pnr``
      - 2026-12-21
@@ -263,28 +264,28 @@ All eight builds were run by one ``make -k pnr`` on the RTL of commit
      - ``make pnr``
      - 2026-12-21
    * - ``engine``
-     - 28,995
-     - 4,194
-     - 113.7 / 0.0
-     - 38.1 / 0.0
-     - 422.2 / 0.0
-     - 18.7 / 0.0
-     - 38.0 / 16.9
+     - 32,376
+     - 4,589
+     - 92.3 / 0.0
+     - 60.6 / 0.0
+     - 409.2 / 0.0
+     - 17.6 / 0.0
+     - 60.6 / 16.4
      - 0 / 0
-     - 0 of 30,160
+     - 0 of 33,533
      - pass
      - ``make pnr``
      - 2026-12-21
    * - ``driver``
-     - 42,144
-     - 5,384
-     - 97.0 / 0.0
-     - 73.7 / 0.0
-     - 564.2 / 0.0
-     - 24.2 / 0.0
-     - 78.0 / 24.8
+     - 41,226
+     - 5,298
+     - 93.2 / 0.0
+     - 32.2 / 0.0
+     - 597.7 / 0.0
+     - 24.9 / 0.0
+     - 35.4 / 24.8
      - 0 / 0
-     - 0 of 42,573
+     - 0 of 41,651
      - pass
      - ``make pnr``
      - 2026-12-21
@@ -311,14 +312,13 @@ Known issues
   same timing groups, and both timers drop the FF groups that the SS cells
   lack, so BC timing through these cells is not fully that of the FF library.
 * The closest setup path of ``regs`` (32.9 ps at WC) runs straight from the
-  input ``eng_regs_mrt_rd_idx`` to the output ``regs_safe_mrt_ue``, and those
-  of ``engine`` (113.7 ps) and ``driver`` (97.1 ps) end at the outputs
-  ``eng_drv_delta`` and ``drv_store_mir_cw``. In ``mrw_top`` each is part of a
-  path through two or three units, which only ``make synth`` times.
-* ``driver`` has 34,604 cells after synthesis and 42,144 after layout. The
-  flow added 1,651 port buffers (it has 1,348 output bits), 1,362 hold
-  buffers, 143 clock buffers and about 2,900 buffers of its timing and slew
-  repairs.
+  input ``eng_regs_mrt_rd_idx`` to the output ``regs_safe_mrt_ue``. ``engine``
+  and ``driver`` keep 92.3 and 93.2 ps at WC. Paths that cross units in
+  ``mrw_top`` are timed only by ``make synth``, which misses the clock on the
+  same RTL (see the README).
+* ``driver`` has 34,816 cells after synthesis and 41,226 after layout. The
+  flow adds port buffers for its 1,348 output bits, hold buffers, clock
+  buffers and the buffers of its timing and slew repairs.
 * The macro has one Liberty view, so it is timed with the same figures at WC
   and BC.
 * There is no design-rule deck for ASAP7 beyond the router's own rules, so
