@@ -63,10 +63,14 @@ drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
   baseline and the closing pass (gate re-centre and oscillator correction), each with
   its `STEP_EN` bit and a per-step cycle limit. A restore runs the Vref MRWs and the
   closing pass.
-- Eye search with P-pass majority votes, coarse runs of at least F taps, fine edge
-  scans, centres with UI carry at any taps per UI, and rescans at half the coarse step
-  for every unit without a qualifying run. 2D search over a coarse and a fine Vref grid
-  with a one-time repeat at half the delay step.
+- Eye search with P-pass majority votes, coarse runs of at least F taps, and edges
+  placed from the passing votes counted over fine scans that reach F taps past the
+  failing coarse point, so that chance votes in the jitter band move an edge by one tap
+  rather than to the end of the band. Centres carry across UI boundaries at any taps per
+  UI, and every unit without a qualifying run is rescanned at half the coarse step. Write
+  leveling takes the first transition after a failing coarse point, so it locks onto the
+  right clock period. 2D search over a coarse and a fine Vref grid with a one-time repeat
+  at half the delay step.
 - Pattern unit with PRBS7, PRBS15 and aggressor-victim FIFO data per DQ, and per-unit
   checks of calibration, FIFO, CBT and write-leveling responses.
 - Owed-response filter: responses still owed when a job is stopped are consumed before
@@ -78,7 +82,8 @@ drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
   taken for a later command. Each engine has its own copy inside the lockstep, so its
   outputs are compared and its state is folded into the signature like any engine
   state. A fault clear that meets a difference between the copies drains every channel
-  and resets both copies before the fault falls, with no block reset.
+  and resets both copies before the fault falls, with no block reset. The controller of
+  that resynchronisation is kept once a side and compared like the rest.
 - Drift tracking: DQS oscillator measurements in phyupd windows, overlapped across the
   channels (each channel starts, waits its run time and reads on its own), a restoring
   divider, plausibility window and baseline flag, lane steps clamped to 4 taps, phyupd
@@ -96,7 +101,9 @@ drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
 - DFI unit, lockstep, safe state and recovery commands as before: first init and
   frequency change, job selection, restore, two engines two cycles apart, defaults on
   the whole trim bus within the latency limit, training-mode exits and default Vref MRWs
-  after an abort.
+  after an abort. A restore stopped by its step limit ends as a stopped training does.
+- Every array index stays in range at every parameter setting, so no read is undefined
+  and the lockstep proof runs with undefined values free.
 
 ## Running
 
@@ -111,23 +118,25 @@ make mutants    # the deliberate test bugs of dv/mutants/mutants.tsv, each on a 
 make coverage   # line and branch coverage of the RTL under Verilator, 90% each, over every
                 # list, and the checkers' cover points, each hit or waived
 make coverage-models  # only the Verilator models of make coverage
-make centering  # trained centres of 200 seeded channels against the true eye centres
+make centering  # trained centres of 200 seeded channels against the true eye centres (release)
+make centering-ci  # the first 32 of those channels against the same 95% bar (CI)
 make synth      # synthesis and timing of the default build at the ASAP7 slow corner
+make gatelevel  # the synthesized netlist from unknown values: a gate training against the
+                # reference model, and every output known after reset (release)
+make pnr        # layout of the units at both ASAP7 corners, each routed netlist proved
+                # equal to its RTL (release, see doc/layout.rst)
 ```
 
 The Verilator models are built once, with coverage counting on, into `build/vlt`.
 `make test` runs the `vlt` lines on them and keeps their counts, and `make coverage`
 reuses both and runs only the remaining lines. Runs start longest first, by the times
-of the previous run in the same output folder.
+of the previous run in the same output folder. Every test task has one call site in
+its dispatch, because Verilator copies a task into every place that calls it.
 
-CI runs `.ci/run` on a clean clone. It runs three lanes side by side, `make all
-coverage`, `make coverage-models` and `make formal mutants centering`, prints the log
-of each once all have ended, and ends with the test summary line. `make
-coverage-models` builds the models that only the coverage target uses (the macro build
-of the top level) while the test target runs, and the proofs, mutants and centring
-runs need no Verilator model, so they start at once. The centring statistic has a
-target of its own because its 100 runs take about 25 minutes of processor time, too
-long for `make test`.
+CI runs `.ci/run` on a clean clone. It runs two lanes side by side, `make all coverage`
+and `make formal mutants centering-ci`, and every job count follows the cores that the
+run may use. The 200-channel `make centering`, `make gatelevel` and `make pnr` are run
+for a release.
 
 The tools that run each step, their versions and their command lines are
 described in `tools/README.rst`.
@@ -135,108 +144,100 @@ described in `tools/README.rst`.
 ## Results
 
 Figures from the make target named in each row, on this repository's default build
-unless stated.
+unless stated. Rows marked CI are filled from the clean-clone run of `.ci/run` named in
+the CI-time row.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Initial training of one set point | at most 600,000 cycles | 241,144 cycles (`train_time`, P = 1); 182,281 to 424,878 over the 100 centring runs, median 282,924 | `make test`, `make centering` |
-| Trained centres within 2 taps of the true centre | 95% of 200 channels | 198 of 200 (99.0%); the misses are channel seeds 100015 and 100088 (write leveling on the next clock period, see known issues). TAPS_PER_UI 256 at 4266 MT/s with P = 7: 117 of 200 (58.5%, missed), measured before this round's tracker and filter changes, with the eye search unchanged since | `make centering`; at TAPS_PER_UI 256 with `CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"` |
-| Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | write DQ and gate, worst over the run: NUM_CH 4 3.0 and 2.5 taps, TAPS_PER_UI 256 at 533 MT/s 1.0 and 2.5 (met); default build seed 1 4.0 and 2.5, TAPS_PER_UI 256 at 4266 MT/s 4.0 and 2.5 (write DQ missed, see known issues). Tracking alone from the end of training (`drift_follow`): write DQ 1, gate 2 taps in all four builds | `make test` (`drift_residual`, `drift_follow`) |
-| Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst over the engine, response-filter and store upsets | `make test` (`fault_*` lines) |
-| Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -11.9 ps worst, 5 failing endpoints (missed, see known issues) | `make synth` |
-| Cells and area of the default build | | 114,948 cells (17,758 registers), 17,870 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
-| RTL line and branch coverage | 90% each, over every list | 97.82% of lines, 97.61% of branches over every list; 214 of 223 runs merged, the 7 macro-build lines and `train_stall` seed 16 fail under Verilator and are left out (see known issues); exclusions in `dv/coverage/exclusions` | `make coverage` |
-| Cover points of the test plan | every point hit or waived | 52 of 54 hit, 2 waived with reasons (`dv/coverage/cover_waivers`) | `make coverage` |
-| Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, 350 s in CI), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor | `make mutants` |
-| Test suite | all pass | 306 list lines, 364 runs with the Verilator ones: 361 passed, 0 failed, 3 expected failures (`drift_residual` seeds 1 and 3, `rate_switch` seed 2, see known issues) | `make test` |
-| CI time, clean clone on eight cores | under 45 minutes (hard limit 120) | 57 minutes (missed, whole run 3,400 s): lane `make all coverage` 3400 s, lane `make coverage-models` 1,618 s, lane `make formal mutants centering` 1,460 s (lockstep proof 350 s, mutants and centring after it). The top-level Verilator compile, about 27 minutes, sets the floor | `.ci/run` |
+| Initial training of one set point | at most 600,000 cycles | 268,975 cycles (`train_time`, P = 1); 195,808 to 507,740 over the 100 centring runs, median 318,338. TAPS_PER_UI 256 at 4266 MT/s with P = 7: 937,724 to 1,287,889, median 1,090,216 (see known issues) | `make test`, `make centering` |
+| Trained centres within 2 taps of the true centre | 95% of 200 channels | 199 of 200 (99.5%) with the testbench's random settings; the miss (channel seed 100077) drew `MIN_RUN` 1, below the specification's table, and with `MIN_RUN` 4 all 200 are within 2 taps. TAPS_PER_UI 256 at 4266 MT/s with P = 7, `COARSE_STEP` 32 and `MIN_RUN` 16: 183 of 200 (91.5%, missed, see known issues) | `make centering`; with `CENTERING_FLAGS="--plusargs='+MIN_RUN=4'"`; with `CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"` |
+| Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | write DQ and gate, worst over the run: default 2.0 and 2.5, NUM_CH 4 2.0 and 2.5, TAPS_PER_UI 256 at 4266 MT/s 2.0 and 2.5, at 533 MT/s 1.0 and 2.5 taps. `rate_switch` worst 2.0 taps | `make test` (`drift_residual`, `rate_switch`) |
+| Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst over the engine, response-filter, resynchronisation-controller and store upsets | `make test` (`fault_*` lines) |
+| Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -26.4 ps worst, 10 failing endpoints at the default synthesis seed (missed, see known issues); -60.2 ps and +6.1 ps at seeds 1 and 2; layout estimate +29.5 ps | `make synth`, `make synth SYN_SEED=1` and `2` |
+| Cells and area of the default build | | 119,888 cells (18,046 registers), 18,518.8 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
+| Layout of the units at 1.875 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | all eight unit builds met every check (engine, driver, register file, store with its two macros, DFI unit, response filter, recovery, safe state); closest setup 32.9 ps (register file, WC), smallest hold 0.6 ps (store, BC, by OpenSTA); see `doc/layout.rst` | `make -k pnr` |
+| Gate-level netlist from unknown values | one training against the model, every control output known after reset | `gate_train` (gate step of one set point, 19,810 cycles, against the model) and `reset_x` pass on the 119,888-cell netlist | `make gatelevel` |
+| RTL line and branch coverage | 90% each, over every list | COV_RESULT | `make coverage` (CI) |
+| Cover points of the test plan | every point hit or waived | COVER_RESULT | `make coverage` (CI) |
+| Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, undefined values free), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` (CI) |
+| Mutants | every one killed, proved equivalent or waived (at most two) | MUT_RESULT | `make mutants` (CI) |
+| Test suite | all pass | TEST_RESULT | `make test` (CI) |
+| CI time, clean clone | half an hour (hard limit 120 minutes) | CI_RESULT | `.ci/run` |
 
 ## Known issues
 
-Each line is a feature not yet built, a missed or unmeasured target, or a weakness.
+Each line is a missed target, a weakness or a check not run. Because of the first three,
+this is not release 1.0.
 
-- Setup timing is not met: `make synth` reports -11.9 ps worst slack and 5 failing
-  endpoints, from the divider of the closing pass's oscillator correction
-  (`u_osc_fix.u_div_now`) into its control register in both engines, and from the
-  sequencer control register into an active-bank word. Three rounds of RTL fixes took
-  the figure from -59.8 ps and 22 endpoints (table scrubber), then -41.7 ps (trim-driver
-  deltas and the tracker's divider), then -109.7 ps after integration (APB table
-  correction) to this. Results move by tens of picoseconds between small RTL changes.
-- The drift residual target (3 taps from `dfi_init_complete` on, with the drift running
-  through training) is missed in two `drift_residual` lines, both expected failures:
-  TAPS_PER_UI 256 at 4266 MT/s (seed 3), write DQ 4.0 taps over the run and 3.0 at
-  `dfi_init_complete`, and the default build at seed 1, write DQ 4.0 taps on one bit of
-  channel 0. In both, a bit leaves training up to 3 taps from its centre and the
-  lane-wide oscillator step adds a tap; oscillator tracking follows only changes of the
-  delay, so it cannot remove a training error. Seed 1 passed at 3.0 taps before
-  testbench processes were added, which changed the simulator's random draws of that
-  seed. Gate residual is 2.5 taps in every build, and NUM_CH 4 and TAPS_PER_UI 256 at
-  533 MT/s meet the target.
-- Trained centres at TAPS_PER_UI 256 and 4266 MT/s miss the 2-tap figure: with P = 7,
-  117 of 200 channels (58.5%) in `make centering` at that build, misses of 3 to 6 taps,
-  worst in write leveling (`rate_switch` seed 2 is an expected failure). The device
-  model's jitter reaches 8 taps there, and the edge rule takes the first window of F
-  passing votes wherever it falls in the band where votes pass by chance. Taking each
-  edge from the passes counted over its fine scan is the proposed fix (design review
-  DR-34); it changes the specification, the reference model and the eye search together
-  and is not built.
-- A training at TAPS_PER_UI 256 and 4266 MT/s took 652,630 to 911,681 cycles with P = 7
-  (median 764,090) in that centring run, above the 600,000-cycle budget that the
-  requirements set for the default build.
-- Write leveling can lock onto the next clock period's transition when jitter gives that
-  high run more coarse points (2 of 200 channels in `make centering`); the reference
-  model picks the same word, so this is the specified largest-run rule applied to
-  periodic feedback.
+- Setup timing is not met: `make synth` reports -26.4 ps and 10 failing endpoints at the
+  default synthesis seed, from the eye controller's phase register into the eye units'
+  work registers (the unit operation's fan-out). The result moves by up to about 250 ps
+  with the synthesis's random draw (seeds 0, 1 and 2 give -26.4, -60.2 and +6.1 ps), so
+  any one change can bring up new paths near the clock. This round kept the closing-pass
+  quotient difference in registers (that path now has over 130 ps of slack) and split the
+  trim driver's delta datapath. A flop for the decoded command and a separate eye-search
+  abort were tried and not kept, because the default draw got worse. A registered one-hot
+  unit operation in the eye controller, judged at three seeds, is the next step.
+- Trained centres at TAPS_PER_UI 256 and 4266 MT/s miss the 2-tap figure: 183 of 200
+  channels (91.5%) in `make centering` with P = 7, `COARSE_STEP` 32 and `MIN_RUN` 16,
+  against 117 of 200 with the old edge rule. The misses are 3 taps (one of 4), all in
+  channels whose jitter is 5 to 8 taps, where chance votes spread a counted edge by about
+  a tap and write leveling has a single edge. P cannot exceed 7.
+- A training at TAPS_PER_UI 256 and 4266 MT/s with P = 7 takes 0.94 to 1.29 million
+  cycles, above the 600,000-cycle budget that the requirements set for the default
+  build. Its tests raise `STEP_LIMIT` to 2,000,000, because a 2D step runs past the
+  200,000-cycle reset value.
+- The testbench draws P from 1 to 7 and `MIN_RUN` from 1 to 8 in the default build, partly
+  outside the specification's settings table, and the one default-build centring miss
+  comes from a run that drew `MIN_RUN` 1.
+- The edge rule has two stated limits with no fix (design review DR-50 and DR-52): an eye
+  of one coarse point whose split point lies in the jitter band moves both edges by about
+  a quarter of the jitter, and a gate window that drifts by more than half its width
+  before the closing pass is re-centred only half way.
 - A late beat that breaks the port's latency bound after its channel has left the drain,
   while a later command of that channel is owed, is passed on as that command's
   response; `RSP_ERR` is set only when the surplus response arrives. The block cannot
   tell the two apart without a tag. An offer that the port never takes blocks a fault
   clear's filter reset.
-- The fault clear's resynchronisation controller is kept once and is not in a
-  signature, so an upset of it is not detected.
-- The table-scrub hazard lines (`scrub_race` with `+HAZARD`) also pass on the
-  one-cycle scrubber, so only `make synth` tells the two apart. No line drives the
-  engine MR read into the scrub step or repairs an active-row word with the fault
-  latched during a step.
+- An upset of a resynchronisation controller during a held-back clear keeps the fault
+  latched, so software must write `FAULT_CLEAR` again.
+- The shadow check of `restore_limit` allows either value for a word written within 16
+  cycles of the reported channel's default load, and no line reaches that case. No line
+  stops a restore with `GATE_TRACK_EN` set.
+- The tracking scoreboard restarts a measurement's give-up timing when an `OSC_START`
+  left on offer by a give-up is taken later, and it checks the dropping of a cancelled
+  read's response only through the trim bus.
+- The table-scrub hazard lines (`scrub_race` with `+HAZARD`) also pass on the one-cycle
+  scrubber, so only `make synth` tells the two apart. No line drives the engine MR read
+  into the scrub step or repairs an active-row word with the fault latched during a step.
 - `rsp_held_clear` holds a gate probe across the fault clear; the CBT pattern of the
   review case is not run.
-- A restore job stopped by its step limit gets no `TRAIN_STATUS`, no default load and
-  no recovery commands, while the specification's recovery paragraph says every job
-  stopped by a step limit is followed by recovery commands and gives no status or
-  reload for that case. The difference was found by reading and has no test.
-- The lockstep proof holds for a netlist in which every undefined RTL value is zero in
-  both copies; with them free, its induction fails. Its whole-state invariant has no
-  simulation twin, and the pairing of flops relies on their instance names. The
-  drift-step proof runs at one channel, so overlapped measurements are checked in
-  simulation only.
+- The lockstep proof's whole-state invariant has no simulation twin, and the pairing of
+  flops relies on their instance names. The drift-step proof runs at one channel, so
+  overlapped measurements are checked in simulation only.
 - Mutants M41 and M44 are waived (the most allowed), each with its reason in
   `dv/mutants/dispositions.tsv`; no equivalence proof was run for either.
-- Four cover points are waived with their reasons in `dv/coverage/cover_waivers`: no
-  test trains a channel without a CA or write-leveling eye, puts a double-bit error into
-  an MR-table entry, or writes a table entry by APB while its scrub step is in flight.
 - The reference model does not model step-limit stops or safe-state aborts inside a
-  training job, except the step limit in the closing pass's oscillator wait.
+  training job, except in the closing pass and in a restore.
 - The device model keeps the gate window in taps at every data rate, where a real
   window follows read latency and preamble in clock periods.
-- The tests that reach into the shadow banks by backdoor (scrub, store-fault and
-  repair lines) run in the flop build only; in the macro build they stop with an error.
 - The fault, drift and scrub lines at non-default parameters run in the simulator only.
 - The eye-search unit testbench drives coarse steps of up to 255 taps, so the two-UI
   step of the closing pass at TAPS_PER_UI 256 runs only in top-level trainings.
-- `mrw_seq_ctrl.sv`, split out of the sequencer, has about 580 lines of logic in 724,
-  near the 600-line guide; its state machine's types depend on parameters.
-- The SRAM macro's timing model is characterised at 0.7 V and 25 C, not at the slow corner.
-- `.ci/run` takes about 57 minutes on eight cores, against its 45-minute aim, and `make
-  all` takes most of that against its ten minutes: the top-level Verilator model
-  compiles for about 27 minutes, most of it in the testbench's timed processes, which
-  Verilator cannot split. A full training now runs in 25 s to about 2 minutes under
-  Verilator.
-- The seven macro-build lines stop at time 0 under Verilator (the testbench's shadow
-  backdoor is not available there) and `train_stall` seed 16 reads 0x300 from
-  `TRAIN_STATUS` after its time-out where 0x100 is expected under Verilator only, so
-  coverage leaves these eight runs out. The `train_stall` difference was not traced.
-- `make pnr`, equivalence of a routed netlist and the gate-level test are not run yet.
+- `mrw_seq_ctrl.sv` has about 580 lines of logic, near the 600-line guide.
+- The SRAM macro's timing model is characterised at 0.7 V and 25 C, not at the slow
+  corner, and the layout uses that one view at both corners.
+- The layout covers the units, not the whole block: the default build and the smallest
+  build of the top are over 40,000 cells. The lockstep comparator, the signatures, the
+  reset synchronizer and the top-level glue (about 5,300 cells) are in no layout build,
+  and paths between units are timed only by `make synth`. Port budgets count from the
+  ideal clock edge, and the router's timer and OpenSTA differ by up to 8 ps on hold (the
+  store keeps 0.6 ps by OpenSTA).
+- `make gatelevel` trains the gate step of one set point, not every step, because the
+  netlist has no trim-write port for the job scoreboard; the bound checkers do not run
+  on the netlist, and the order of the training writes is checked at RTL only.
+- The two-core CI time is an estimate from measured pieces (about 83 minutes), not a
+  measured run.
 
 ## Documents
 
@@ -249,4 +250,5 @@ Each line is a feature not yet built, a missed or unmeasured target, or a weakne
 | `doc/test_plan.rst` | tests, the device and channel model, planned cases |
 | `doc/formal.rst` | proofs, depths and run times |
 | `doc/coverage.rst` | coverage runs and exclusions |
+| `doc/layout.rst` | layout builds, settings and results |
 | `sw/mrw_regs.h` | C register header |
