@@ -7,48 +7,15 @@ if {![info exists ::env(FLOW_HOME)]} {
   error "pnr_synth: FLOW_HOME is not set"
 }
 set platform $::env(FLOW_HOME)/platforms/asap7
-set lib_dir $platform/lib/NLDM
-
-# LIBRARIES
-# The same cells and corner as tools/synth.tcl (RVT, SS), macro last.
-set std_libs [list \
-  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-set macro_libs [list $lib_dir/fakeram7_256x32.lib]
-foreach f [concat $std_libs $macro_libs] {
-  if {![file exists $f]} {
-    error "pnr_synth: library $f does not exist"
-  }
-}
-
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$std_libs
-read_liberty {*}$macro_libs
-read_lef $platform/lef/asap7_tech_1x_201209.lef \
-  $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef \
-  $platform/lef/fakeram7_256x32.lef
-source $platform/setRC.tcl
+source [file join [file dirname [info script]] asap7_setup.tcl]
+mrw_read_asap7 $platform pnr_synth
 
 set_thread_count $threads
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 
 # DESIGN
-set rtl_files {}
-set list_file [open $rtl_f r]
-foreach line [split [read $list_file] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-    continue
-  }
-  if {[string match "+*" $line] || [string match "-*" $line]} {
-    error "pnr_synth: option $line in $rtl_f is not handled by this script"
-  }
-  lappend rtl_files $line
-}
-close $list_file
+set rtl_files [mrw_file_list $rtl_f pnr_synth]
 
 set param_opts {}
 foreach p $params {

@@ -16,34 +16,8 @@ if {![info exists ::env(FLOW_HOME)]} {
   error "synth: FLOW_HOME is not set"
 }
 set platform $::env(FLOW_HOME)/platforms/asap7
-set lib_dir $platform/lib/NLDM
-
-# LIBRARIES
-# The platform's slow (WC) corner with the RVT cells. The standard cells go first
-# because the first file sets the time unit (ps), and the macro comes last.
-set std_libs [list \
-  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-set macro_libs [list $lib_dir/fakeram7_256x32.lib]
-foreach f [concat $std_libs $macro_libs] {
-  if {![file exists $f]} {
-    error "synth: library $f does not exist"
-  }
-}
-
-# Cells the platform keeps out of its flow.
-set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-
-read_liberty -dont_use $dont_use {*}$std_libs
-read_liberty {*}$macro_libs
-
-read_lef $platform/lef/asap7_tech_1x_201209.lef \
-  $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef \
-  $platform/lef/fakeram7_256x32.lef
-source $platform/setRC.tcl
+source [file join [file dirname [info script]] asap7_setup.tcl]
+mrw_read_asap7 $platform synth
 
 set_thread_count 8
 set_design_rules -same_polarity
@@ -51,19 +25,7 @@ set_reset_inputs rst_n
 
 # DESIGN
 # Parameters stay at their defaults: NUM_CH 2, LANES_PER_CH 2, TAPS_PER_UI 64, NUM_FSP 4.
-set rtl_files {}
-set list_file [open $rtl_f r]
-foreach line [split [read $list_file] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-    continue
-  }
-  if {[string match "+*" $line] || [string match "-*" $line]} {
-    error "synth: option $line in $rtl_f is not handled by this script"
-  }
-  lappend rtl_files $line
-}
-close $list_file
+set rtl_files [mrw_file_list $rtl_f synth]
 
 read_rtl -top mrw_top -define MRW_MACROS {*}$rtl_files
 read_sdc $sdc_file
