@@ -201,8 +201,8 @@ module mrw_eye_units
   // found flags, so a unit found in an earlier pass is never touched again:
   // its votes are 0 and its best length stays 0.
   // A first-run unit that passes every probe of its left scan has shown no
-  // transition, even when part of the scan lies below 0. It stays found until HALVE, so it takes no rescan pass, and
-  // is then dropped with its centre and edges.
+  // transition, even when part of the scan lies below 0. It stays found until HALVE, so
+  // it takes no rescan pass, and is then dropped with its centre and edges.
   always_comb begin
     run_len_d   = run_len_q;
     run_start_d = run_start_q;
