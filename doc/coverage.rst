@@ -215,43 +215,41 @@ Results
 -------
 
 The figures below come from the ``make coverage`` of a full ``.ci/run`` on a
-clean clone, over every list. 214 of its 223 runs were merged. The other nine
-are lines without ``vlt`` that failed under Verilator and are left out: the
-seven macro-build lines (``shadow_fill`` seed 2, ``train_restore`` seeds 41 and
-46, ``freq_change`` seed 47, ``reg_access`` seed 48, ``shadow_to_bus`` seed 51
-and ``train_switch`` seed 54), which stop at time 0 because the testbench's
-shadow backdoor is not available in the macro build under Verilator, and
-``train_stall`` seed 16, whose ``TRAIN_STATUS`` after the time-out reads
-0x300 where 0x100 is expected. Each passes in the simulator.
+clean clone of commit ``c46ca12``, over every list, macro-build lines included.
+243 of its 244 runs passed under Verilator, and 242 were merged: the model
+self-test holds no point, and ``gate_job_hold`` seed 2, a line without
+``vlt``, failed under Verilator and is left out (see the README's known
+issues). It passes in the simulator.
 
 ==================== ======== ==========
 Unit                 Lines %  Branches %
 ==================== ======== ==========
+``mrw_ram_sp``       100.00    81.82
 ``mrw_cfg_tables``    96.31    96.97
 ``mrw_fsp_regs``      86.55    95.24
 ``mrw_apb_regs``     100.00    98.68
 ``mrw_trim_store``    99.54    98.86
-``mrw_trim_driver``  100.00    99.39
+``mrw_trim_driver``  100.00    99.19
 ``mrw_recovery``      99.36   100.00
 ``mrw_dfi_ctrl``      95.42    98.46
 ``mrw_rsp_filter``    99.14   100.00
+``mrw_ls_resync``     90.32    87.50
 ``mrw_pattern``       99.46    96.00
-``mrw_eye_ctrl``      96.02    95.61
+``mrw_eye_ctrl``      95.77    95.65
+``mrw_eye_units``     99.58    98.94
 ``mrw_vref_search``   98.41    95.81
 ``mrw_seq_issue``     91.62    96.23
-``mrw_seq_osc_fix``   97.30   100.00
-``mrw_seq_ctrl``      98.06    97.73
+``mrw_seq_osc_fix``   97.96   100.00
+``mrw_seq_ctrl``      98.89    98.86
 ``mrw_train_seq``    100.00    96.00
-``mrw_drift_track``   99.20   100.00
-``mrw_lockstep``      95.16    95.24
-**Total**             97.82    97.61
+``mrw_drift_track``   99.21   100.00
+**Total**             97.89    97.43
 ==================== ======== ==========
 
-Every other unit of ``rtl/mrw.f`` with points is at 100% of both.
-The total is 3812 of 3897 lines and 2897 of 2968 branches.
+Every other unit of ``rtl/mrw.f`` with points is at 100% of both. The total is
+3896 of 3980 lines and 2997 of 3076 branches.
 
-52 of the 54 cover points were hit. ``c_ca_no_eye`` and ``c_wl_no_eye`` were
-not, and are waived with their reasons.
+All 54 cover points were hit, and the waiver file holds none.
 
 The annotated files mark excluded lines ``%000000`` like any other, because
 ``verilator_coverage`` does not read the exclusion file.
