@@ -149,8 +149,8 @@ the CI-time row.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Initial training of one set point | at most 600,000 cycles | 268,975 cycles (`train_time`, P = 1); 195,808 to 507,740 over the 100 centring runs, median 318,338. TAPS_PER_UI 256 at 4266 MT/s with P = 7: 937,724 to 1,287,889, median 1,090,216 (see known issues) | `make test`, `make centering` |
-| Trained centres within 2 taps of the true centre | 95% of 200 channels | 199 of 200 (99.5%) with the testbench's random settings; the miss (channel seed 100077) drew `MIN_RUN` 1, below the specification's table, and with `MIN_RUN` 4 all 200 are within 2 taps. TAPS_PER_UI 256 at 4266 MT/s with P = 7, `COARSE_STEP` 32 and `MIN_RUN` 16: 183 of 200 (91.5%, missed, see known issues) | `make centering`; with `CENTERING_FLAGS="--plusargs='+MIN_RUN=4'"`; with `CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"` |
+| Initial training of one set point | at most 600,000 cycles | 268,975 cycles (`train_time`, P = 1); 195,808 to 507,740 over the 100 centring runs, median 318,338. TAPS_PER_UI 256 at 4266 MT/s with P = 7: 937,724 to 1,287,889, median 1,090,216 (see known issues) | `make test`, `make centering` (commit `cb14095`) |
+| Trained centres within 2 taps of the true centre | 95% of 200 channels | 199 of 200 (99.5%) with the testbench's random settings; the miss (channel seed 100077) drew `MIN_RUN` 1, below the specification's table, and with `MIN_RUN` 4 all 200 are within 2 taps. TAPS_PER_UI 256 at 4266 MT/s with P = 7, `COARSE_STEP` 32 and `MIN_RUN` 16: 183 of 200 (91.5%, missed, see known issues) | `make centering`; with `CENTERING_FLAGS="--plusargs='+MIN_RUN=4'"`; with `CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"`; run on the eye search of commit `cb14095` before the last merges, which change no training step, and not repeated since |
 | Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | write DQ and gate, worst over the run: default 2.0 and 2.5, NUM_CH 4 2.0 and 2.5, TAPS_PER_UI 256 at 4266 MT/s 2.0 and 2.5, at 533 MT/s 1.0 and 2.5 taps. `rate_switch` worst 2.0 taps | `make test` (`drift_residual`, `rate_switch`) |
 | Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst over the engine, response-filter, resynchronisation-controller and store upsets | `make test` (`fault_*` lines) |
 | Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -26.4 ps worst, 10 failing endpoints at the default synthesis seed (missed, see known issues); -60.2 ps and +6.1 ps at seeds 1 and 2; layout estimate +29.5 ps | `make synth`, `make synth SYN_SEED=1` and `2` |
