@@ -162,7 +162,7 @@ the CI-time row.
 | Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, undefined values free), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` (CI) |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor | `make mutants` (CI) |
 | Test suite | all pass | 402 runs (list lines and their Verilator runs): 402 passed, 0 failed, no expected failure | `make test` (CI) |
-| CI time, clean clone | half an hour (hard limit 120 minutes) | 35.5 minutes on six cores (`taskset -c 2-7`, 2026-12-21, commit `c46ca12`): lane `make all coverage` 2,131 s, lane `make formal mutants centering-ci` 620 s. The top-level Verilator model now builds in about 9 minutes on two cores, against about 35 minutes before. Two cores: see known issues | `.ci/run` |
+| CI time, clean clone | half an hour (hard limit 120 minutes) | 35.5 minutes on six cores (`taskset -c 2-7`, 2026-12-21, commit `c46ca12`): lane `make all coverage` 2,131 s, lane `make formal mutants centering-ci` 620 s. The top-level Verilator model now builds in about 9 minutes on two cores, against about 35 minutes before. Two cores: not finished, near 115 minutes by its rate (see known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -241,8 +241,14 @@ this is not release 1.0.
 - `make gatelevel` trains the gate step of one set point, not every step, because the
   netlist has no trim-write port for the job scoreboard; the bound checkers do not run
   on the netlist, and the order of the training writes is checked at RTL only.
-- The two-core CI time is an estimate from measured pieces (about 83 minutes), not a
-  measured run.
+- CI does not yet meet its two-core aim. A run of `.ci/run` on commit `c46ca12` held to
+  two cores (`taskset -c 0,1`, beside the six-core run for its first 35 minutes) ended
+  lane `make formal mutants centering-ci` in 1,329 s and passed lint, test and elab, but
+  after 68 minutes the coverage target had finished only 104 of its 182 Verilator runs.
+  At that rate the run ends near 115 minutes, over the 100-minute aim and close to the
+  120-minute limit. The Verilator runs of every default-build line, long trainings
+  included, are the long pole, and a clean clone has no run times to start the longest
+  first.
 
 ## Documents
 
