@@ -505,7 +505,8 @@ when:
 * a write targets the default table while ``CTRL.LOCK`` is 1;
 * a write to ``TRAIN_CFG`` has an even or zero ``PASSES`` field;
 * a shadow write targets the set point of a handshake in progress (being
-  trained or loaded);
+  trained or loaded). A handshake to an index of ``NUM_FSP`` or more trains
+  and loads nothing, so it refuses no shadow write;
 * a read of a shadow, default-table or MR-table word finds it uncorrectable
   (the read data is the uncorrected data bits, and the safe state follows).
 
@@ -1281,13 +1282,19 @@ most about ``OSC_RUNTIME`` plus a few hundred cycles old when the job ends.
   each command waiting only for ``cmd_req_ready``, then waits
   ``OSC_RUNTIME`` idle cycles after the last one was taken. Then for every
   channel in ascending order it reads the OSC_BASE word that the OSC step
-  wrote (``b``) and the channel's WR_DQ words, issues an MRR of the OSC_LSB
-  entry and an MRR of the OSC_MSB entry, and applies the correction. When
-  the count is not rejected and ``desired`` is not 0, every WR_DQ word of
-  the channel is written, in unit order, with its delay moved by
-  ``desired`` taps (not limited to 4), saturating at ``{0, 0}`` and
-  ``{255, T - 1}``. WR_OFS is not written. Then the OSC_BASE word is written
-  with ``{1, n}``, also after a rejected count.
+  wrote (``b``), the channel's WR_DQ words and each lane's WR_OFS word
+  (``a[l]``, signed), issues an MRR of the OSC_LSB entry and an MRR of the
+  OSC_MSB entry, and applies the correction lane by lane in ascending lane
+  order. When the count is not rejected and ``desired - a[l]`` is not 0,
+  the eight WR_DQ words of lane ``l`` are written, in unit order, with
+  their delay moved by ``desired - a[l]`` taps (not limited to 4),
+  saturating at ``{0, 0}`` and ``{255, T - 1}``. Then, when ``a[l]`` is not
+  0, the lane's WR_OFS word is written with 0, also after a rejected count.
+  After the last lane the OSC_BASE word is written with ``{1, n}``, also
+  after a rejected count. Words, offsets and baseline thus agree again: a
+  restore's bulk-loaded WR_DQ words already hold the offset that tracking
+  applied before the set point was left, and that part of ``E(n) - E(b)``
+  is not applied a second time.
 * For the step limit, the re-centre of each channel, the OSC_START commands
   with their wait, and the read and correction of each channel each count
   as one OSC step, timed from its own first cycle. A limit reached in cycle
