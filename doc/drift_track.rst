@@ -278,21 +278,25 @@ the next and owes no response in that cycle or the one before, that
 ``GATE_TRACK_EN`` was, that every command first offered outside a handshake
 finds its channel's window open, and that each phyupd time-out is reported
 once. The proof ``drift_step`` (SymbiYosys, unbounded by PDR) shows on the
-tracker alone, at ``NUM_CH = 1`` and ``LANES_PER_CH = 1`` with every input
-free, that every lane operation has a step of -4 to +4, not 0, and an open
-window, that the phyupd request is raised only after a cycle in which
-tracking ran, and that the sequencer is asked only for a channel with a
-measurement in progress. Its cover task, at depth 50, reaches gate steps of
-both signs in 9 cycles and write steps of +4 and -4 in 43 (``make formal``).
-Those figures predate the gate request and the closing-pass handover. The
-proof harness does not yet drive ``seq_drift_track_on``,
-``seq_drift_track_ch`` and ``seq_drift_cmd_busy``, and the proof has not
-been run on the current tracker. The bound checker carries the same step,
-window and enable rules as concurrent assertions for simulation. The last
-rule (sequencer request only for a measured channel) is proved only, because
-the checker sits outside the engines. The proof runs at one channel, so the
-overlap of measurements is covered by the two- and four-channel drift tests
-only.
+tracker alone, at ``NUM_CH = 1`` and ``LANES_PER_CH = 1``, that every lane
+operation has a step of -4 to +4, not 0, and an open window, that the
+phyupd request is raised only after a cycle in which tracking ran, and that
+the sequencer is asked only for a channel with a measurement in progress.
+Its wrapper connects every input of the tracker but ``seq_drift_cmd_busy``
+to a free input of its own, ``seq_drift_track_on`` and
+``seq_drift_track_ch`` included, with reset asserted in the first step and
+free after it. ``seq_drift_cmd_busy`` is left unconnected, and SymbiYosys
+makes an undriven wire a free value in every step, so it is free as well.
+No property of the proof concerns the hold of gate steps while a command of
+the channel is out. In the last run, ``make formal JOBS=2`` on a list of
+the two drift-step tasks at a load average of up to 25, the proof passed
+in 4 s, and the cover task, at depth 50, reached gate steps of both signs
+in 9 cycles and write steps of +4 and -4 in 43, in 232 s. The bound checker
+carries the same step, window and enable rules as concurrent assertions for
+simulation. The last rule (sequencer request only for a measured channel)
+is proved only, because the checker sits outside the engines. The proof
+runs at one channel, so the overlap of measurements is covered by the two-
+and four-channel drift tests only.
 
 Decisions not fixed by the specification
 ----------------------------------------

@@ -646,13 +646,15 @@ Interrupts
 ~~~~~~~~~~
 
 An ``IRQ_STATUS`` bit is set by its event: FAULT at safe-state entry,
-TRAIN_DONE when a training job ends or a restore is stopped by a step limit,
-TRAIN_ERR when such a job ends with a step error or a timeout, FREQ_ERR on an out-of-range handshake, PHYUPD_TIMEOUT on
-a phyupd timeout, SBE on any corrected single-bit error, RSP_ERR on a
-response beat that no command is owed (see Owed responses), DELTA_SAT when a
-delta saturates a word (see Update windows), OSC_REJECT when oscillator
-tracking rejects a count (see Drift tracking). ``irq`` is high while
-``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
+TRAIN_DONE when a training ends, before its words are mirrored and
+``SP_VALID`` is set (``SP_VALID`` is final once ``STATUS.HS_BUSY`` is low), or
+when a restore is stopped by a step limit, TRAIN_ERR when such a job ends
+with a step error or a timeout, FREQ_ERR on an out-of-range handshake,
+PHYUPD_TIMEOUT on a phyupd timeout, SBE on any corrected single-bit error,
+RSP_ERR on a response beat that no command is owed (see Owed responses),
+DELTA_SAT when a delta saturates a word (see Update windows), OSC_REJECT
+when oscillator tracking rejects a count (see Drift tracking). ``irq`` is
+high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 
 DFI handshake
 -------------
@@ -753,7 +755,9 @@ Active trims change only:
 A window may be requested or acknowledged on a channel only while the
 handshake is idle (``dfi_init_complete`` high and ``STATUS.HS_BUSY`` low),
 ``dfi_init_start`` is low, the fault is not latched and ``SP_VALID`` of the
-active set point is set. A window that is open in the cycle
+active set point is set. ``dfi_phyupd_req`` comes from a flop, so it can be
+high in the cycle in which ``dfi_init_start`` is first seen, and it is low
+from the next. A window that is open in the cycle
 ``dfi_init_start`` is first seen high stays open in that cycle and closes
 from the next one, so the lane operation of that cycle completes and the
 rest is dropped (see Drift tracking).
@@ -762,14 +766,15 @@ rest is dropped (see Drift tracking).
 measurement or for a gate request (see Gate tracking). Once raised it stays
 high until the tracker ends its request, until the window is no longer
 allowed, or until it has been high without ``dfi_phyupd_ack`` for
-``max(TPHYUPD_RESP, 1)`` cycles. A cycle with ``dfi_phyupd_ack`` high
-restarts that count. On the time-out the request is withdrawn,
-``PHYUPD_TIMEOUTS`` increments by one and ``IRQ_STATUS.PHYUPD_TIMEOUT`` is
-set. Time-outs of several channels in one cycle are counted one per cycle,
-so each adds one. The request of that channel is raised again only after the
-tracker has dropped it for at least one cycle, that is for its next
-measurement or its next gate request. A request withdrawn at a handshake or
-a fault sets nothing.
+``max(TPHYUPD_RESP, 1)`` cycles. A cycle with ``dfi_phyupd_ack`` high restarts
+that count. On the time-out the request is withdrawn, ``PHYUPD_TIMEOUTS``
+increments by one and ``IRQ_STATUS.PHYUPD_TIMEOUT`` is set. A request that the
+tracker ends in the cycle in which it would time out is withdrawn without a
+time-out. Time-outs of several channels in one cycle are counted one per
+cycle, so each adds one. The request of that channel is raised again only
+after the tracker has dropped it for at least one cycle, that is for its next
+measurement or its next gate request. A request withdrawn at a handshake or a
+fault sets nothing.
 
 ``dfi_ctrlupd_ack`` is raised only while that channel has a step pending,
 and is dropped after the step has been applied or after
@@ -822,7 +827,7 @@ closing pass of the running job has handed over (see Gate tracking), but
 only while ``GATE_TRACK_EN`` is 1 and the fault is not latched. Gate
 tracking runs per channel.
 While a loop is not running on a channel it holds no request, no pending
-step and no vote there, and a measurement in progress is cancelled. A
+step, no vote and no hold there, and a measurement in progress is cancelled. A
 handshake is in progress from the cycle after ``dfi_init_start`` is seen,
 so ``dfi_init_start`` clears votes, pending steps and requests, and the
 request it withdraws sets no time-out flag. Safe-state entry does the same.
@@ -880,7 +885,9 @@ request (a measurement in progress or a gate request) and its window is
 closed. The count restarts in every cycle in which the window is open or the
 channel holds no request, and the channel gives up in the cycle in which the
 window has been closed for ``max(TPHYUPD_RESP, 1) + 2`` such cycles. By then
-the request has timed out (see Update windows). A give-up ends the
+the request has timed out (see Update windows). A give-up does not restart
+the count, so a measurement that starts in the cycle of a give-up is given
+up in the next cycle unless its window is open then. A give-up ends the
 measurement and the gate request of the channel together. A read not yet finished is
 cancelled: a command already on offer stays on offer until it is taken, no
 further command of that measurement follows, and the responses it is owed
@@ -944,30 +951,33 @@ one of -1 tap, and the vote is cleared. A lane has at most one pending gate
 step. From the cycle the step becomes pending until it has been applied and
 64 more cycles have passed, the vote stays at 0 and samples are ignored.
 Exactly, a sample of cycle ``t`` counts only while the lane has no pending
-gate step and ``t > a + 64``, where ``a`` is the cycle in which its last gate
-step was applied. The step is pending from the cycle after the sample that
-brings the vote to +8 or -8.
+gate step and ``t > a + 64``, where ``a`` is the cycle in which the lane's
+last gate step since the loop last started on the channel was applied. The
+step is pending from the cycle after the sample that brings the vote to +8
+or -8.
 
 A gate step is applied in any open window of the channel, a phyupd window
 or a ctrlupd window.
 
 Gate request. A channel has a gate step waiting while any of its lanes has a
-pending gate step. Let ``w`` be the first cycle of a stretch of consecutive
-cycles in which the channel has a gate step waiting, gate tracking runs on
-the channel, no handshake is in progress and the channel holds no gate
-request. The channel holds its gate request from cycle
-``w + max(GATE_WAIT, 1)`` (``OSC_CFG.GATE_WAIT`` of the active set point)
-until the cycle after the last cycle in which it has a gate step waiting, so
-``dfi_phyupd_req[c]`` rises in cycle ``w + max(GATE_WAIT, 1) + 1`` (if a
-window is allowed) and, unless a measurement holds it, is low from the third
-cycle after the last gate step was applied. A request that times out follows
-the rules of Update windows: ``PHYUPD_TIMEOUTS`` and
-``IRQ_STATUS.PHYUPD_TIMEOUT`` as for a measurement, and the channel gives up
-(see Measurement). The step stays pending, the cycle after the give-up
-starts a new stretch, and the request is raised again
-``max(GATE_WAIT, 1)`` cycles later. A controller that never acknowledges
-therefore sees the request rise every ``max(GATE_WAIT, 1) +
-max(TPHYUPD_RESP, 1) + 2`` cycles while the step waits.
+pending gate step, the cycle in which the step is applied included. Let
+``w`` be the first cycle of a stretch of consecutive cycles in which the
+channel has a gate step waiting, gate tracking runs on the channel, no
+handshake is in progress and the channel holds no gate request. A give-up
+of the channel, of a measurement or of a gate request, ends a stretch, and
+the cycle after it starts a new one. The channel holds its gate request
+from cycle ``w + max(GATE_WAIT, 1)`` (``OSC_CFG.GATE_WAIT`` of the active
+set point) until the cycle after the last cycle in which it has a gate step
+waiting, so ``dfi_phyupd_req[c]`` rises in cycle
+``w + max(GATE_WAIT, 1) + 1`` (if a window is allowed) and, unless a
+measurement holds it, is low from the third cycle after the last gate step
+was applied. A request that times out follows the rules of Update windows:
+``PHYUPD_TIMEOUTS`` and ``IRQ_STATUS.PHYUPD_TIMEOUT`` as for a measurement,
+and the channel gives up (see Measurement). The step stays pending, so the
+channel holds its gate request again from ``max(GATE_WAIT, 1)`` cycles after
+the new stretch starts. A controller that never acknowledges therefore sees
+the request rise every ``max(GATE_WAIT, 1) + max(TPHYUPD_RESP, 1) + 2``
+cycles while the step waits.
 
 Tracking during a job. In a training or restore job with OSC enabled, the
 closing pass hands each channel to gate tracking right after the re-centre
@@ -991,8 +1001,9 @@ steps of other channels go on. The step lands like any other delta, so it
 moves the GATE_OFS word as well. The job runs up to and including the third
 cycle after its last training write (the OSC_BASE word of channel
 ``NUM_CH - 1``). A step that is still pending after that waits for a window
-as above. No gate request is raised during a handshake. A job stopped by a
-step limit applies no gate step after the cycle in which it stops.
+as above. No gate request is raised during a handshake. Every gate step of
+a job stopped by a step limit shows on the trim bus before the stop's
+default load.
 
 Lane operations
 ~~~~~~~~~~~~~~~
@@ -1003,8 +1014,9 @@ channel and the channel's window is open, or, for a gate step during a job,
 the channel has been handed to gate tracking, the job runs and the channel's
 commands allow it (see Gate tracking). Among the lanes of all channels that
 qualify, the lowest channel goes first, then the lowest lane, and a lane's
-gate step goes before its write step. The step leaves pending in the cycle
-it is applied, and the operation lands as described in Deltas.
+gate step goes before its write step. The step leaves pending at the end of
+the cycle in which it is applied, and the operation lands as described in
+Deltas.
 
 ``dfi_ctrlupd_ack`` sees a channel as having a step pending while any of
 its lanes has a pending gate or write step.
@@ -1087,11 +1099,10 @@ of the step changes while a response of the probe is outstanding.
 
 Trim writes of a probe, in this order:
 
-* a probe in which every unit of the mask is at one position (every coarse
-  probe) is one channel-wide write of the kind, with the slot of that kind in
-  lane 0;
-* any other probe is one word write per unit of the mask, in ascending unit
-  order;
+* every coarse probe is one channel-wide write of the kind, with the slot of
+  that kind in lane 0;
+* every fine probe is one word write per unit of the mask, in ascending unit
+  order, even when its units sit at one position;
 * the CA step has one unit and always makes one word write of slot 21.
 
 A pass is one command, except in the write steps, where it is a FIFO_WR of
@@ -1279,22 +1290,23 @@ most about ``OSC_RUNTIME`` plus a few hundred cycles old when the job ends.
   takes part and is found, its fine probes are word writes per lane, and
   every lane's centre is written, lane 0 first.
 * The measurement issues OSC_START to every channel in ascending order,
-  each command waiting only for ``cmd_req_ready``, then waits
-  ``OSC_RUNTIME`` idle cycles after the last one was taken. Then for every
-  channel in ascending order it reads the OSC_BASE word that the OSC step
-  wrote (``b``), the channel's WR_DQ words and each lane's WR_OFS word
-  (``a[l]``, signed), issues an MRR of the OSC_LSB entry and an MRR of the
-  OSC_MSB entry, and applies the correction lane by lane in ascending lane
-  order. When the count is not rejected and ``desired - a[l]`` is not 0,
-  the eight WR_DQ words of lane ``l`` are written, in unit order, with
-  their delay moved by ``desired - a[l]`` taps (not limited to 4),
-  saturating at ``{0, 0}`` and ``{255, T - 1}``. Then, when ``a[l]`` is not
-  0, the lane's WR_OFS word is written with 0, also after a rejected count.
-  After the last lane the OSC_BASE word is written with ``{1, n}``, also
-  after a rejected count. Words, offsets and baseline thus agree again: a
-  restore's bulk-loaded WR_DQ words already hold the offset that tracking
-  applied before the set point was left, and that part of ``E(n) - E(b)``
-  is not applied a second time.
+  each OSC_START offered in the third cycle after the one before it was
+  taken, then waits ``OSC_RUNTIME`` idle cycles after the last one was
+  taken. Then for every channel in ascending order it reads the OSC_BASE
+  word that the OSC step wrote (``b``), the channel's WR_DQ words and each
+  lane's WR_OFS word (``a[l]``, signed), issues an MRR of the OSC_LSB entry
+  and an MRR of the OSC_MSB entry, and applies the correction lane by lane
+  in ascending lane order. When the count is not rejected and
+  ``desired - a[l]`` is not 0, the eight WR_DQ words of lane ``l`` are
+  written, in unit order, with their delay moved by ``desired - a[l]`` taps
+  (not limited to 4), saturating at ``{0, 0}`` and ``{255, T - 1}``. Then,
+  when ``a[l]`` is not 0, the lane's WR_OFS word is written with 0, also
+  after a rejected count. After the last lane the OSC_BASE word is written
+  with ``{1, n}``, also after a rejected count. A count rejected by the
+  closing pass sets no ``IRQ_STATUS`` bit. Words, offsets and baseline thus
+  agree again: a restore's bulk-loaded WR_DQ words already hold the offset
+  that tracking applied before the set point was left, and that part of
+  ``E(n) - E(b)`` is not applied a second time.
 * For the step limit, the re-centre of each channel, the OSC_START commands
   with their wait, and the read and correction of each channel each count
   as one OSC step, timed from its own first cycle. A limit reached in cycle
@@ -1349,9 +1361,9 @@ For each channel:
    opcodes, in that order.
 3. The eye search over the gate words with ``R0 = GATE_START``,
    ``S = T`` (one UI), ``N = GATE_POINTS`` and ``F = MIN_RUN``. The probe
-   command is GATE_PROBE. A probe at one position for every lane is one
-   channel-wide write of the gate kind; a probe with per-lane positions is
-   one word write per lane, lane 0 first.
+   command is GATE_PROBE. Every coarse probe is one channel-wide write of
+   the gate kind, and every fine probe is one word write per lane of the
+   mask, in ascending lane order, even when its lanes sit at one position.
 4. Every found lane's gate word is written with its centre, lane 0 first.
    A lane not found is written with its default, and ``TRAIN_STATUS`` bit 2
    is set.
