@@ -3,7 +3,7 @@ Layout
 
 We lay the block out on the ASAP7 platform of OpenROAD-flow-scripts, at the
 clock of the specification (1.875 ns) and at both corners of the platform, WC
-(SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C). The router runs the stock flow
+(SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 0 C). The router runs the stock flow
 under ``pnr/config.mk`` with the netlist of our own synthesis, and every routed
 netlist is proved equal to its RTL.
 

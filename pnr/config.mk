@@ -8,7 +8,7 @@ export SDC_FILE        ?= $(abspath $(PNR_SCRIPTS)/../syn/mrw_top.sdc)
 export VERILOG_FILES   ?= $(SYNTH_NETLIST_FILES)
 
 # CORNERS
-# WC is SS at 0.63 V and 100 C, BC is FF at 0.77 V and 25 C, and both are timed for
+# WC is SS at 0.63 V and 100 C, BC is FF at 0.77 V and 0 C, and both are timed for
 # setup and hold. The macro has one Liberty view, which both corners read.
 export CORNER          = WC
 export CORNERS         = WC BC
