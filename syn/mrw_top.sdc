@@ -4,10 +4,10 @@ set clk_period 1875.0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# The port budgets below are measured from the clock at the registers, on both
-# sides of every port, so they sit on a virtual copy of clk. A delay on clk itself
-# would count from the clock port and give every port path the depth of the clock
-# tree on top of its budget.
+# The port budgets below sit on a virtual copy of clk with no latency, so on both
+# sides of every port they count from the ideal clock edge, not from the clock at
+# the registers. Once the clock tree is built, input paths gain its insertion delay
+# for setup and lose it for hold, and output paths do the opposite.
 create_clock -name clk_io -period $clk_period
 
 # Margin for the clock tree and what placement adds beyond the estimate.
