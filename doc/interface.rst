@@ -646,10 +646,11 @@ Interrupts
 ~~~~~~~~~~
 
 An ``IRQ_STATUS`` bit is set by its event: FAULT at safe-state entry,
-TRAIN_DONE when a training ends, before its words are mirrored and
-``SP_VALID`` is set (``SP_VALID`` is final once ``STATUS.HS_BUSY`` is low), or
-when a restore is stopped by a step limit, TRAIN_ERR when such a job ends
-with a step error or a timeout, FREQ_ERR on an out-of-range handshake,
+TRAIN_DONE when a training ends other than by safe-state entry, before its
+words are mirrored and ``SP_VALID`` is set (``SP_VALID`` is final once
+``STATUS.HS_BUSY`` is low), when a restore is stopped by a step limit, or when
+the recovery commands time out, TRAIN_ERR when such a job ends with a step
+error or a timeout, FREQ_ERR on an out-of-range handshake,
 PHYUPD_TIMEOUT on a phyupd timeout, SBE on any corrected single-bit error,
 RSP_ERR on a response beat that no command is owed (see Owed responses),
 DELTA_SAT when a delta saturates a word (see Update windows), OSC_REJECT
@@ -1470,8 +1471,10 @@ cycle
 Shadow bank clients, same cycle               Served highest first: init sweep, word repair, bulk
                                               load, mirror write, scrub, APB. A bank serves one
                                               client a cycle. An APB access waits at most one bulk
-                                              load, one scrub step, and the mirror writes and
-                                              repairs pending when it arrived.
+                                              load with the repairs of the words it reads, the
+                                              write-back of a scrub step in progress, one further
+                                              scrub step with its repair, the repairs pending when
+                                              it arrived and ``21 * L + 4`` mirror writes.
 Scrub write-back cycle and any other shadow   The scrub keeps every bank in the cycle after its
 client                                        read, and every other client waits that cycle. A
                                               scrub step starts only in a cycle in which no repair

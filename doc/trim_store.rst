@@ -144,8 +144,9 @@ by its bank. Once that count reaches the number of defined words of a channel
 the access arrives, the access goes ahead of further mirror writes. An access
 therefore waits at most for the rest of the sweep, one bulk stream with up to
 ``32 * L`` repair stalls, the repairs of the stream's last two reads,
-``21 * L + 4`` mirror writes and one scrub step with the stream stall it can
-cause.
+``21 * L + 4`` mirror writes, the write-back of a scrub step already in
+progress when it arrived, and one further scrub step with its repair and the
+stream stall it can cause.
 
 Repair
 ------
