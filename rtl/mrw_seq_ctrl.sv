@@ -61,7 +61,7 @@ module mrw_seq_ctrl
     output logic                        ctrl_units_count_hi,
     output logic       [ NUM_UNITS-1:0] ctrl_units_walk_left,
     input  logic                        fix_ctrl_done,
-    input  logic                        fix_ctrl_apply,
+    input  trim_wr_t                    fix_ctrl_twr,
     output logic                        ctrl_fix_start,
 
     // STATE SEEN BY THE SEQUENCER
@@ -405,14 +405,6 @@ module mrw_seq_ctrl
             ctrl_d.walk_left = inst_unit_mask;
             ctrl_d.state = SEQ_WALK;
           end
-          OP_FIX_WB: begin
-            if (fix_ctrl_apply) begin
-              ctrl_d.walk_left = inst_unit_mask;
-              ctrl_d.state = SEQ_WALK;
-            end else begin
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end
-          end
           OP_FIX_START: begin
             ctrl_fix_start = 1'b1;
             ctrl_d.state   = SEQ_FIX;
@@ -573,7 +565,9 @@ module mrw_seq_ctrl
         end
       end
 
+      // moved write DQ words and cleared offsets of the correction
       SEQ_FIX: begin
+        ctrl_issue_twr = fix_ctrl_twr;
         if (fix_ctrl_done) begin
           ctrl_d.pc = ctrl_q.pc + 1'b1;
           ctrl_d.state = SEQ_DECODE;

@@ -1,8 +1,11 @@
-// Oscillator correction of the closing pass: count check, delay estimates and the write DQ move.
+// Closing-pass oscillator correction: count check, delay estimates and per-lane write DQ moves.
 module mrw_seq_osc_fix
   import mrw_pkg::*;
 #(
-    parameter int unsigned TAPS_PER_UI = 64
+    parameter int unsigned LANES_PER_CH = 2,
+    parameter int unsigned TAPS_PER_UI  = 64,
+    parameter int unsigned NUM_UNITS    = 8 * LANES_PER_CH,
+    parameter int unsigned UNIT_IDX_W   = (NUM_UNITS > 1) ? $clog2(NUM_UNITS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,39 +18,52 @@ module mrw_seq_osc_fix
     input  trim_data_t                   seq_fix_base,
     input  logic       [OSC_COUNT_W-1:0] seq_fix_window,
     output logic                         fix_seq_done,
-    output logic                         fix_seq_apply,   // a move of every write DQ word is due
 
-    // one write DQ word and its moved value
-    input  delay_t        seq_fix_word,
-    output delay_t        fix_seq_word,
-    output logic   [15:0] fix_seq_signature
+    // write DQ and WR_OFS words read at the start, and the writes of the correction
+    input  logic       [        CH_W-1:0] seq_fix_ch,
+    input  trim_data_t [   NUM_UNITS-1:0] seq_fix_words,
+    input  trim_data_t [LANES_PER_CH-1:0] seq_fix_offsets,
+    output trim_wr_t                      fix_seq_twr,
+    output logic       [            15:0] fix_seq_signature
 );
 
   localparam int unsigned LIN_W = 17;  // 256 UI of up to 256 taps
   localparam int unsigned DESIRED_W = OSC_EST_W - OSC_FRAC_W + 1;
+  // desired less a signed 16-bit offset, with room for both extremes
+  localparam int unsigned MOVE_W = ((DESIRED_W > TRIM_DATA_W) ? DESIRED_W : TRIM_DATA_W) + 1;
   localparam int unsigned SPLIT_BITS = 8;  // quotient bits of a UI count below 256
   localparam int unsigned SPLIT_CNT_W = 4;
   localparam logic [LIN_W-1:0] LIN_TAPS = LIN_W'(TAPS_PER_UI);
-  localparam logic [LIN_W-1:0] LIN_RANGE = LIN_W'(256 * TAPS_PER_UI);
+  localparam logic [MOVE_W-1:0] MOVE_RANGE = MOVE_W'(256 * TAPS_PER_UI);
   localparam logic [9:0] TAPS_10 = 10'(TAPS_PER_UI);
+  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES_PER_CH - 1);
 
-  typedef enum logic [1:0] {
-    FIX_IDLE  = 2'd0,
-    FIX_DIV   = 2'd1,  // both estimates
-    FIX_SPLIT = 2'd2,  // desired offset into UI and taps, one UI bit a cycle
-    FIX_DONE  = 2'd3
+  typedef enum logic [2:0] {
+    FIX_IDLE  = 3'd0,
+    FIX_DIV   = 3'd1,  // both estimates
+    FIX_MOVE  = 3'd2,  // move of the lane, desired less its offset
+    FIX_SIGN  = 3'd3,  // magnitude and range of the move
+    FIX_SPLIT = 3'd4,  // magnitude into UI and taps, one UI bit a cycle
+    FIX_WORD  = 3'd5,  // write DQ words of the lane, one a cycle
+    FIX_OFS   = 3'd6,  // WR_OFS word of the lane cleared
+    FIX_DONE  = 3'd7
   } fix_state_e;
 
   typedef struct packed {
-    fix_state_e             state;
-    logic                   reject;
-    logic                   negative;
-    logic                   saturate;   // the move leaves the delay range for every word
-    logic                   zero;
-    logic [LIN_W-1:0]       remainder;
-    logic [SPLIT_CNT_W-1:0] bit_index;
-    logic [7:0]             move_ui;
-    logic                   done;
+    fix_state_e                  state;
+    logic                        reject;
+    logic signed [DESIRED_W-1:0] desired;
+    logic [LANE_W-1:0]           lane;
+    logic [2:0]                  dq;          // word of the lane on the write port
+    logic signed [MOVE_W-1:0]    move;
+    logic                        offset_set;  // the lane's WR_OFS word is not 0
+    logic                        negative;
+    logic                        saturate;    // the move leaves the delay range for every word
+    logic                        zero;
+    logic [LIN_W-1:0]            remainder;
+    logic [SPLIT_CNT_W-1:0]      bit_index;
+    logic [7:0]                  move_ui;
+    logic                        done;
   } fix_ctrl_t;
 
   // Quotient difference of the dividers without their newest bits, and the
@@ -81,7 +97,10 @@ module mrw_seq_osc_fix
   logic reject_now;
   logic est_less;
   logic signed [DESIRED_W-1:0] desired;
-  logic [DESIRED_W-1:0] desired_mag;
+  trim_data_t lane_offset;
+  logic [MOVE_W-1:0] move_mag;
+  logic lane_apply;  // the lane's words move
+  logic lane_end;
   logic [LIN_W-1:0] trial_step;
   logic [LIN_W:0] trial;
 
@@ -168,21 +187,35 @@ module mrw_seq_osc_fix
   // DESIRED OFFSET
   // The last quotient bits only choose between the two prepared roundings,
   // because 2 * gap and 2 * gap + 1 round alike.
+  assign desired = est_less ? gap_q.round_less : gap_q.round;
+
+  // LANE MOVE
   always_comb begin
-    desired = est_less ? gap_q.round_less : gap_q.round;
-    desired_mag = desired[DESIRED_W-1] ? DESIRED_W'(-desired) : DESIRED_W'(desired);
+    lane_offset = '0;
+    for (int lane = 0; lane < LANES_PER_CH; lane++) begin
+      if (ctrl_q.lane == LANE_W'(lane)) begin
+        lane_offset = seq_fix_offsets[lane];
+      end
+    end
   end
+
+  assign move_mag = ctrl_q.move[MOVE_W-1] ? MOVE_W'(-ctrl_q.move) : MOVE_W'(ctrl_q.move);
+  assign lane_apply = !ctrl_q.reject && !ctrl_q.zero;
 
   // one restoring step of the split by T
   assign trial_step = LIN_TAPS << ctrl_q.bit_index;
   assign trial = {1'b0, ctrl_q.remainder} - {1'b0, trial_step};
 
+  // LANE PASS
+  // The move is registered before its magnitude is taken, so the subtraction
+  // never chains into the split or the word move.
   always_comb begin
     ctrl_d = ctrl_q;
     ctrl_d.done = 1'b0;
+    lane_end = 1'b0;
 
     unique case (ctrl_q.state)
-      FIX_IDLE: begin
+      FIX_IDLE, FIX_DONE: begin
         if (seq_fix_start) begin
           ctrl_d.reject = reject_now;
           ctrl_d.state  = FIX_DIV;
@@ -191,14 +224,26 @@ module mrw_seq_osc_fix
 
       FIX_DIV: begin
         if (div_now_done && div_base_done) begin
-          ctrl_d.negative = desired[DESIRED_W-1];
-          ctrl_d.zero = (desired == '0);
-          ctrl_d.saturate = (desired_mag >= DESIRED_W'(LIN_RANGE));
-          ctrl_d.remainder = LIN_W'(desired_mag);
-          ctrl_d.bit_index = SPLIT_CNT_W'(SPLIT_BITS - 1);
-          ctrl_d.move_ui = '0;
-          ctrl_d.state = FIX_SPLIT;
+          ctrl_d.desired = desired;
+          ctrl_d.lane = '0;
+          ctrl_d.state = FIX_MOVE;
         end
+      end
+
+      FIX_MOVE: begin
+        ctrl_d.move = MOVE_W'(ctrl_q.desired) - MOVE_W'($signed(lane_offset));
+        ctrl_d.offset_set = (lane_offset != '0);
+        ctrl_d.state = FIX_SIGN;
+      end
+
+      FIX_SIGN: begin
+        ctrl_d.negative = ctrl_q.move[MOVE_W-1];
+        ctrl_d.zero = (ctrl_q.move == '0);
+        ctrl_d.saturate = (move_mag >= MOVE_RANGE);
+        ctrl_d.remainder = move_mag[LIN_W-1:0];
+        ctrl_d.bit_index = SPLIT_CNT_W'(SPLIT_BITS - 1);
+        ctrl_d.move_ui = '0;
+        ctrl_d.state = FIX_SPLIT;
       end
 
       FIX_SPLIT: begin
@@ -208,22 +253,47 @@ module mrw_seq_osc_fix
         end
         ctrl_d.bit_index = ctrl_q.bit_index - 1'b1;
         if (ctrl_q.bit_index == '0) begin
-          ctrl_d.done  = 1'b1;
-          ctrl_d.state = FIX_DONE;
+          ctrl_d.dq = '0;
+          if (lane_apply) begin
+            ctrl_d.state = FIX_WORD;
+          end else if (ctrl_q.offset_set) begin
+            ctrl_d.state = FIX_OFS;
+          end else begin
+            lane_end = 1'b1;
+          end
         end
       end
 
-      FIX_DONE: begin
-        if (seq_fix_start) begin
-          ctrl_d.reject = reject_now;
-          ctrl_d.state  = FIX_DIV;
+      FIX_WORD: begin
+        ctrl_d.dq = ctrl_q.dq + 1'b1;
+        if (ctrl_q.dq == 3'd7) begin
+          if (ctrl_q.offset_set) begin
+            ctrl_d.state = FIX_OFS;
+          end else begin
+            lane_end = 1'b1;
+          end
         end
+      end
+
+      FIX_OFS: begin
+        lane_end = 1'b1;
       end
 
       default: begin
         ctrl_d.state = FIX_IDLE;
       end
     endcase
+
+    // next lane, or done after the last one
+    if (lane_end) begin
+      if (ctrl_q.lane == LAST_LANE) begin
+        ctrl_d.done  = 1'b1;
+        ctrl_d.state = FIX_DONE;
+      end else begin
+        ctrl_d.lane  = ctrl_q.lane + 1'b1;
+        ctrl_d.state = FIX_MOVE;
+      end
+    end
 
     if (seq_fix_clear) begin
       ctrl_d = '0;
@@ -240,10 +310,11 @@ module mrw_seq_osc_fix
     end
   end
 
-  assign fix_seq_done  = ctrl_q.done;
-  assign fix_seq_apply = !ctrl_q.reject && !ctrl_q.zero;
+  assign fix_seq_done = ctrl_q.done;
 
   // WORD MOVE, saturating at {0, 0} and {255, T-1}
+  delay_t word_from;
+  delay_t word_moved;
   logic [9:0] tap_sum;
   /* verilator lint_off UNUSEDSIGNAL */
   // a wrapped tap sum is below T, so its top bits are zero
@@ -252,27 +323,51 @@ module mrw_seq_osc_fix
   logic [9:0] ui_next;
   logic tap_wrap;
 
+  assign word_from = delay_t'(seq_fix_words[UNIT_IDX_W'({ctrl_q.lane, ctrl_q.dq})]);
+
   always_comb begin
     if (ctrl_q.negative) begin
-      tap_sum  = {2'b00, seq_fix_word.tap} - ctrl_q.remainder[9:0];
+      tap_sum  = {2'b00, word_from.tap} - ctrl_q.remainder[9:0];
       tap_wrap = tap_sum[9];
       tap_next = tap_wrap ? tap_sum + TAPS_10 : tap_sum;
-      ui_next  = {2'b00, seq_fix_word.ui} - {2'b00, ctrl_q.move_ui} - 10'(tap_wrap);
+      ui_next  = {2'b00, word_from.ui} - {2'b00, ctrl_q.move_ui} - 10'(tap_wrap);
       if (ctrl_q.saturate || ui_next[9]) begin
-        fix_seq_word = '0;
+        word_moved = '0;
       end else begin
-        fix_seq_word = '{ui: ui_next[7:0], tap: tap_next[7:0]};
+        word_moved = '{ui: ui_next[7:0], tap: tap_next[7:0]};
       end
     end else begin
-      tap_sum  = {2'b00, seq_fix_word.tap} + ctrl_q.remainder[9:0];
+      tap_sum  = {2'b00, word_from.tap} + ctrl_q.remainder[9:0];
       tap_wrap = (tap_sum >= TAPS_10);
       tap_next = tap_wrap ? tap_sum - TAPS_10 : tap_sum;
-      ui_next  = {2'b00, seq_fix_word.ui} + {2'b00, ctrl_q.move_ui} + 10'(tap_wrap);
+      ui_next  = {2'b00, word_from.ui} + {2'b00, ctrl_q.move_ui} + 10'(tap_wrap);
       if (ctrl_q.saturate || (ui_next > 10'd255)) begin
-        fix_seq_word = '{ui: 8'hFF, tap: 8'(TAPS_PER_UI - 1)};
+        word_moved = '{ui: 8'hFF, tap: 8'(TAPS_PER_UI - 1)};
       end else begin
-        fix_seq_word = '{ui: ui_next[7:0], tap: tap_next[7:0]};
+        word_moved = '{ui: ui_next[7:0], tap: tap_next[7:0]};
       end
+    end
+  end
+
+  // TRAINING WRITES
+  always_comb begin
+    fix_seq_twr = '0;
+    if (ctrl_q.state == FIX_WORD) begin
+      fix_seq_twr = '{
+          valid: 1'b1,
+          mode: TWR_WORD,
+          ch: seq_fix_ch,
+          slot: {ctrl_q.lane, 5'(SLOT_WR_DQ0) + 5'(ctrl_q.dq)},
+          data: word_moved
+      };
+    end else if (ctrl_q.state == FIX_OFS) begin
+      fix_seq_twr = '{
+          valid: 1'b1,
+          mode: TWR_WORD,
+          ch: seq_fix_ch,
+          slot: {ctrl_q.lane, 5'(SLOT_WR_OFS)},
+          data: '0
+      };
     end
   end
 

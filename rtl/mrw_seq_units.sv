@@ -40,12 +40,10 @@ module mrw_seq_units
     input  delay_t     [   NUM_UNITS-1:0]      eye_seq_left,
     input  logic       [LANES_PER_CH-1:0]      vref_seq_found,
     input  logic       [LANES_PER_CH-1:0][6:0] vref_seq_code,
-    input  delay_t                             fix_seq_word,
     output logic       [   NUM_UNITS-1:0]      units_seq_walk_next,
     output logic       [      SLOT_W-1:0]      units_seq_walk_slot,
     output trim_data_t                         units_seq_walk_data,
     output logic                               units_seq_walk_miss,    // unit or group not found
-    output delay_t                             units_seq_fix_from,
 
     output logic [15:0] units_seq_signature
 );
@@ -138,9 +136,6 @@ module mrw_seq_units
         end
       end
     end
-    if (seq_units_walk_kind == WALK_FIX) begin
-      units_seq_walk_data = fix_seq_word;
-    end
     if (seq_units_walk_kind == WALK_EYE) begin
       if (eye_seq_found[walk_unit]) begin
         units_seq_walk_data = seq_units_walk_edge ? eye_seq_left[walk_unit] :
@@ -155,7 +150,6 @@ module mrw_seq_units
   assign units_seq_walk_slot = unit_slot(
       walk_vref ? UNITS_LANES : seq_units_walk_set, 5'(walk_unit), seq_units_walk_offset
   );
-  assign units_seq_fix_from = dflt_q[walk_unit];
 
   assign units_seq_dflt = dflt_q;
   assign units_seq_vref_dflt = vref_dflt_q;

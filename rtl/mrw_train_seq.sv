@@ -182,10 +182,8 @@ module mrw_train_seq
   logic        [            15:0] units_signature;
   logic                           fix_start;
   logic                           fix_done;
-  logic                           fix_apply;
-  delay_t                         fix_word;
+  trim_wr_t                       fix_twr;
   logic        [            15:0] fix_signature;
-  delay_t                         fix_from;
 
   // MICROPROGRAM CONTROL
   mrw_seq_ctrl #(
@@ -237,7 +235,7 @@ module mrw_train_seq
       .ctrl_units_count_hi    (count_hi),
       .ctrl_units_walk_left   (walk_left),
       .fix_ctrl_done          (fix_done),
-      .fix_ctrl_apply         (fix_apply),
+      .fix_ctrl_twr           (fix_twr),
       .ctrl_fix_start         (fix_start),
       .ctrl_seq_inst          (inst),
       .ctrl_seq_step_over     (step_over),
@@ -276,7 +274,6 @@ module mrw_train_seq
     unique case (inst.op)
       OP_VREF_TWR: walk_kind = WALK_VREF_POINT;
       OP_VREF_WB:  walk_kind = WALK_VREF;
-      OP_FIX_WB:   walk_kind = WALK_FIX;
       default:     walk_kind = WALK_EYE;
     endcase
   end
@@ -362,18 +359,18 @@ module mrw_train_seq
       .eye_seq_left          (eye_seq_left),
       .vref_seq_found        (vref_seq_found),
       .vref_seq_code         (vref_seq_code),
-      .fix_seq_word          (fix_word),
       .units_seq_walk_next   (walk_left_next),
       .units_seq_walk_slot   (walk_slot),
       .units_seq_walk_data   (walk_data),
       .units_seq_walk_miss   (walk_miss),
-      .units_seq_fix_from    (fix_from),
       .units_seq_signature   (units_signature)
   );
 
   // OSCILLATOR CORRECTION OF THE CLOSING PASS
   mrw_seq_osc_fix #(
-      .TAPS_PER_UI(TAPS_PER_UI)
+      .LANES_PER_CH(LANES_PER_CH),
+      .TAPS_PER_UI (TAPS_PER_UI),
+      .NUM_UNITS   (NUM_UNITS)
   ) u_osc_fix (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -385,9 +382,10 @@ module mrw_train_seq
       .seq_fix_base     (scratch),
       .seq_fix_window   (regs_eng_cfg.osc_window),
       .fix_seq_done     (fix_done),
-      .fix_seq_apply    (fix_apply),
-      .seq_fix_word     (fix_from),
-      .fix_seq_word     (fix_word),
+      .seq_fix_ch       (ctrl_ch),
+      .seq_fix_words    (unit_dflt),
+      .seq_fix_offsets  (vref_dflt),
+      .fix_seq_twr      (fix_twr),
       .fix_seq_signature(fix_signature)
   );
 

@@ -38,8 +38,7 @@ package mrw_ucode_pkg;
     OP_MRR          = 5'd23,  // MR table read, MRR, response byte kept
     OP_OSC_WORD     = 5'd24,  // {1, count} into the scratch word
     OP_CH_FIRST     = 5'd25,  // back to channel 0
-    OP_FIX_START    = 5'd26,  // oscillator correction of the closing pass
-    OP_FIX_WB       = 5'd27,  // moved write DQ words, when a move is due
+    OP_FIX_START    = 5'd26,  // oscillator correction of the closing pass and its writes
     OP_EYE_RECENTER = 5'd28,  // fine scans around the unit defaults
     OP_TRACK_ON     = 5'd29,  // gate tracking of the channel for the rest of the job
     OP_STEP_FIXED   = 5'd30   // start step timer whatever STEP_EN holds
@@ -63,14 +62,13 @@ package mrw_ucode_pkg;
   typedef enum logic [1:0] {
     WALK_EYE        = 2'd0,  // centre or left edge, or the unit's default
     WALK_VREF_POINT = 2'd1,  // receiver Vref code of a grid point
-    WALK_VREF       = 2'd2,  // chosen Vref code, or the group's default code
-    WALK_FIX        = 2'd3   // write DQ word moved by the oscillator correction
+    WALK_VREF       = 2'd2   // chosen Vref code, or the group's default code
   } uc_walk_e;
 
   // Where a trim read lands
   typedef enum logic [1:0] {
     DST_UNIT    = 2'd0,   // default of a unit
-    DST_VREF    = 2'd1,   // default Vref word of a group
+    DST_VREF    = 2'd1,   // default Vref word of a group, or a lane's WR_OFS word
     DST_SCRATCH = 2'd2
   } uc_dst_e;
 
@@ -416,10 +414,10 @@ package mrw_ucode_pkg;
       L_CLOSE_READ: uc_step(STEP_OSC, L_TRAIN_END),
       L_CLOSE_READ + 1: uc_slot(OP_TRD_WORD, 5'(SLOT_OSC_BASE)),
       L_CLOSE_READ + 2: uc_units(OP_TRD_UNITS, UNITS_BITS, 5'(SLOT_WR_DQ0)),
-      L_CLOSE_READ + 3: uc_mrr(MRT_OSC_LSB, PAT_LO),
-      L_CLOSE_READ + 4: uc_mrr(MRT_OSC_MSB, PAT_HI),
-      L_CLOSE_READ + 5: uc_plain(OP_FIX_START),
-      L_CLOSE_READ + 6: uc_units(OP_FIX_WB, UNITS_BITS, 5'(SLOT_WR_DQ0)),
+      L_CLOSE_READ + 3: uc_units(OP_TRD_VREF, UNITS_LANES, 5'(SLOT_WR_OFS)),
+      L_CLOSE_READ + 4: uc_mrr(MRT_OSC_LSB, PAT_LO),
+      L_CLOSE_READ + 5: uc_mrr(MRT_OSC_MSB, PAT_HI),
+      L_CLOSE_READ + 6: uc_plain(OP_FIX_START),
       L_CLOSE_READ + 7: uc_plain(OP_OSC_WORD),
       L_CLOSE_READ + 8: uc_twr(5'(SLOT_OSC_BASE), TWR_WORD),
       L_CLOSE_READ + 9: uc_plain(OP_STEP_END),
