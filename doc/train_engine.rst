@@ -44,7 +44,7 @@ The sequencer is split in five modules:
   the Vref word of every group, a scratch word and the oscillator count, and
   selects the slot and word of every write-back;
 * ``mrw_seq_osc_fix`` checks and converts the count of the closing pass and
-  moves the write DQ words by the result.
+  writes each lane's moved write DQ words and cleared WR_OFS word.
 
 The sequencer fetches one instruction a cycle from a constant ROM in
 ``mrw_ucode_pkg``, indexed by the program counter. Instructions that need
@@ -95,7 +95,7 @@ OP_PROBE         11   trim writes, settle, P passes, P results
 OP_EYE_WB        12   write each unit's centre (or left edge), or its default and the error bit
 OP_WAIT          13   ``SETTLE`` or ``OSC_RUNTIME`` idle cycles
 OP_TWR           14   write the scratch word at the offset with the given mode
-OP_TRD_VREF      15   read the Vref word of every group into the group defaults
+OP_TRD_VREF      15   read the word of every group into the group words (Vref, or WR_OFS)
 OP_VREF_START    16   start the Vref grid of the step
 OP_VREF_WAIT     17   branch to target once the grid is done, or go on at the next point
 OP_VREF_TWR      18   write the receiver Vref codes of the point
@@ -106,8 +106,7 @@ OP_CMD           22   issue a command without MR table entry (OSC_START)
 OP_MRR           23   read the MR table entry, issue an MRR, keep bits 7:0 of the response
 OP_OSC_WORD      24   ``{1, count}`` into the scratch word
 OP_CH_FIRST      25   back to channel 0
-OP_FIX_START     26   check and convert the count against the scratch word (OSC_BASE)
-OP_FIX_WB        27   write every unit's word moved by the correction, when one is due
+OP_FIX_START     26   oscillator correction of the closing pass, with its writes
 OP_EYE_RECENTER  28   start the eye search with fine scans around the unit defaults
 OP_TRACK_ON      29   hand the channel to gate tracking for the rest of the job
 OP_STEP_FIXED    30   start the step timer whatever ``STEP_EN`` holds (restore MRWs)
@@ -150,8 +149,9 @@ Address   Label             Routine
                             the three RDQCAL MRWs, pattern load, re-centre search with
                             GATE_PROBE probes, centres to slot 17, hand-over to gate tracking
 121-138   ``L_CLOSE_OSC``   OSC_START to every channel, OSC_RUNTIME wait, then per channel:
-                            read slot 24 and the WR_DQ words, the two MRRs, correction, moved
-                            WR_DQ words, ``{1, count}`` to slot 24; then job end
+                            read slot 24, the WR_DQ words and slot 19 of every lane, the two
+                            MRRs, correction with its writes, ``{1, count}`` to slot 24; then
+                            job end
 140-148   ``L_RESTORE``     a step begun whatever STEP_EN holds (STEP_FIXED), per channel MRW
                             CA_VREF and MRW WR_VREF with the active codes, a SETTLE wait, step
                             end, then the closing pass from ``L_CLOSE``
@@ -210,6 +210,10 @@ Instruction timing
 * A write-back walk (EYE_WB, VREF_WB, VREF_TWR of a non-uniform point) writes
   one word a cycle from ``d+2`` in ascending unit order, and the next decode
   follows the last write.
+* OP_FIX_START starts the correction in ``d``. Lane 0 starts in ``d+34``,
+  and each lane takes 10 cycles plus one per write, its writes reaching the
+  trim write port one a cycle from the lane's twelfth cycle. The next decode
+  is two cycles after the last cycle of the last lane.
 * WAIT decodes in ``d`` and the next decode is in ``d+W+2``, with ``W`` the
   ``SETTLE`` or ``OSC_RUNTIME`` field. After a Vref MRW that gives ``SETTLE``
   idle cycles before the point's search can probe.
@@ -278,12 +282,42 @@ before the re-centre, because a restore job or a training without the read
 steps has not set the calibration pattern in the DRAM. ``mrw_seq_osc_fix`` starts two
 restoring dividers (``mrw_osc_div``) on ``K * 256 / n`` and ``K * 256 / b``
 and checks the count against the baseline word in the same cycle. The two
-quotients finish together after 32 cycles. The rounded difference
-``desired`` is then split into whole UI and taps by eight restoring steps
-against ``T << k``, one a cycle, so no divide operator is needed. A move of
-256 UI or more saturates every word. During OP_FIX_WB each WR_DQ word is
-moved in split form with one carry or borrow at ``T`` and written in the
-same walk as any other write-back.
+quotients finish together after 32 cycles, and the rounded difference
+``desired`` is registered.
+
+The correction then works through the lanes in ascending order. The routine
+has read the channel's WR_DQ words into the unit words and each lane's WR_OFS
+word (``a[l]``) into the group words, with OP_TRD_VREF at offset 19. For
+each lane:
+
+* the move ``desired - a[l]`` is formed in 26 bits, which holds any
+  ``desired`` less any 16-bit offset, and registered;
+* its sign, whether it is 0, its magnitude and whether that magnitude
+  reaches ``256 * T`` (every word saturates) are registered in the next
+  cycle;
+* the magnitude is split into whole UI and taps by eight restoring steps
+  against ``T << k``, one a cycle, so no divide operator is needed;
+* when the count is not rejected and the move is not 0, the lane's eight
+  WR_DQ words are written in unit order, one a cycle, each moved in split
+  form with one carry or borrow at ``T`` and saturating at ``{0, 0}`` and
+  ``{255, T - 1}``;
+* when ``a[l]`` is not 0, the lane's WR_OFS word is written with 0, also
+  after a rejected count.
+
+The move is registered before it is used because the subtraction in front
+of the split or the word move would add a carry chain to a block that is
+already short of time at the slow corner. The correction drives the trim-write request itself while the
+sequencer waits in its correction state, so the closing pass needs no
+write-back walk.
+
+We take the offset off because drift tracking moves the WR_DQ words and
+WR_OFS together. On a restore the bulk-loaded WR_DQ words already hold
+``a[l]``, the part of ``E(n) - E(b)`` that tracking applied before the set
+point was left. A move by the whole ``desired`` applied that part twice (a
+lane tracked by +5 taps ended 5 taps past its centre, with WR_OFS still 5,
+and the next measurements stepped it back). Clearing WR_OFS makes words,
+offsets and baseline agree again. In a training WR_OFS holds its default,
+and with a default of 0 the writes are those of a move by ``desired``.
 
 Oscillator jobs
 ~~~~~~~~~~~~~~~

@@ -32,7 +32,7 @@ Module               Holds
 ``mrw_ucode_pkg``    micro-instruction format and program ROM
 ``mrw_seq_issue``    probe and command issue of the sequencer
 ``mrw_seq_units``    per-unit defaults, Vref defaults and oscillator count of the sequencer
-``mrw_seq_osc_fix``  check and conversion of the closing pass's oscillator correction
+``mrw_seq_osc_fix``  oscillator correction of the closing pass, its lane moves and writes
 ``mrw_eye_search``   pass counts, votes, coarse and fine search, rescans, centring
 ``mrw_vref_search``  Vref grid of the 2D steps, scores and choice
 ``mrw_pattern``      FIFO data generators, expected data and per-unit checker
