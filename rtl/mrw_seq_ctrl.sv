@@ -44,6 +44,8 @@ module mrw_seq_ctrl
     output trim_wr_t ctrl_issue_twr,
     output logic     ctrl_issue_cmd_valid,
     output cmd_req_t ctrl_issue_cmd,
+    output logic     ctrl_issue_offer_en,
+    output logic     ctrl_issue_cmd_drop,
     output logic     ctrl_issue_probe_start,
 
     // UNIT STORE AND OSCILLATOR CORRECTION
@@ -546,6 +548,9 @@ module mrw_seq_ctrl
             ctrl_d.pc = ctrl_q.pc + 1'b1;
             ctrl_d.state = SEQ_DECODE;
           end
+        end else if (ctrl_q.drift && !issue_ctrl_cmd_busy) begin
+          ctrl_d.drift = 1'b0;
+          ctrl_d.state = SEQ_IDLE;
         end
       end
 
@@ -708,6 +713,12 @@ module mrw_seq_ctrl
   assign ctrl_seq_pat_hi = pat_hi_q;
   assign ctrl_seq_pat_inv = pat_inv_q;
   assign ctrl_seq_osc_done = ctrl_q.osc_done;
+
+  // A tracking command is first offered in a cycle in which its window is open, so the
+  // decode-time check alone is not enough. One not yet on offer when the job is given up
+  // is withdrawn.
+  assign ctrl_issue_offer_en = !ctrl_q.drift || (win_grant && !drift_quit);
+  assign ctrl_issue_cmd_drop = drift_quit && (ctrl_q.state == SEQ_CMD);
 
   // gate tracking handover of the closing pass
   assign ctrl_seq_track_on = (ctrl_q.state == SEQ_DECODE) && (inst.op == OP_TRACK_ON) &&

@@ -19,6 +19,8 @@ module mrw_seq_issue
     input  trim_wr_t             seq_issue_twr,           // single trim write
     input  logic                 seq_issue_cmd_valid,     // single command
     input  cmd_req_t             seq_issue_cmd,
+    input  logic                 seq_issue_offer_en,      // the loaded command may go on offer
+    input  logic                 seq_issue_cmd_drop,      // withdraw it unless already on offer
     input  logic                 seq_issue_probe_start,
     input  cmd_op_e              seq_issue_probe_cmd,
     input  uc_units_e            seq_issue_probe_units,
@@ -86,6 +88,7 @@ module mrw_seq_issue
     pass_beat_e           beat;
     logic [PASS_W-1:0]    results;
     logic                 cmd_valid;
+    logic                 offered;    // on offer and not taken
     cmd_req_t             cmd_req;
     trim_wr_t             trim_wr;
     logic                 probe_ack;
@@ -97,6 +100,7 @@ module mrw_seq_issue
   logic [BEAT_W-1:0] data_d;
   logic data_en;
 
+  logic cmd_offer;
   logic cmd_accept;
   logic probe_open;
   logic fifo_probe;
@@ -107,7 +111,9 @@ module mrw_seq_issue
   logic [PASS_W-1:0] pass_next;
   logic load_next;
 
-  assign cmd_accept = ctrl_q.cmd_valid && cmd_req_ready;
+  // Once on offer, a command stays there until it is taken, whatever the enable does.
+  assign cmd_offer  = ctrl_q.cmd_valid && (ctrl_q.offered || seq_issue_offer_en);
+  assign cmd_accept = cmd_offer && cmd_req_ready;
   assign fifo_probe = (ctrl_q.cmd == CMD_FIFO_WR);
   assign last_pass  = (ctrl_q.pass + 1'b1 == seq_issue_passes);
 
@@ -171,6 +177,7 @@ module mrw_seq_issue
     ctrl_d = ctrl_q;
     ctrl_d.trim_wr = '0;
     ctrl_d.probe_ack = 1'b0;
+    ctrl_d.offered = cmd_offer && !cmd_req_ready;
     data_d = data_q;
     data_en = 1'b0;
     seq_pat_wr_next = 1'b0;
@@ -192,6 +199,12 @@ module mrw_seq_issue
     if (seq_issue_cmd_valid) begin
       ctrl_d.cmd_valid = 1'b1;
       ctrl_d.cmd_req   = seq_issue_cmd;
+    end
+
+    // a tracking command whose measurement ends before its window opens
+    if (seq_issue_cmd_drop && !ctrl_q.offered) begin
+      ctrl_d.cmd_valid = 1'b0;
+      ctrl_d.cmd_req   = '0;
     end
 
     unique case (ctrl_q.state)
@@ -355,7 +368,7 @@ module mrw_seq_issue
   assign issue_seq_probe_done = (ctrl_q.state == PR_COLLECT) &&
                                 (ctrl_q.results == seq_issue_passes);
 
-  assign eng_cmd_valid = ctrl_q.cmd_valid && !safe_eng_abort;
+  assign eng_cmd_valid = cmd_offer && !safe_eng_abort;
   assign eng_cmd_req = ctrl_q.cmd_req;
   assign eng_cmd_data = data_q;
   assign eng_drv_trim_wr = safe_eng_abort ? '0 : ctrl_q.trim_wr;

@@ -156,6 +156,8 @@ module mrw_train_seq
   trim_wr_t                       issue_twr;
   logic                           issue_cmd_valid;
   cmd_req_t                       issue_cmd;
+  logic                           issue_offer_en;
+  logic                           issue_cmd_drop;
   logic                           issue_probe_start;
   logic                           issue_cmd_taken;
   logic                           issue_cmd_busy;
@@ -222,6 +224,8 @@ module mrw_train_seq
       .ctrl_issue_twr         (issue_twr),
       .ctrl_issue_cmd_valid   (issue_cmd_valid),
       .ctrl_issue_cmd         (issue_cmd),
+      .ctrl_issue_offer_en    (issue_offer_en),
+      .ctrl_issue_cmd_drop    (issue_cmd_drop),
       .ctrl_issue_probe_start (issue_probe_start),
       .units_ctrl_scratch     (scratch),
       .units_ctrl_count       (osc_count),
@@ -297,6 +301,8 @@ module mrw_train_seq
       .seq_issue_twr         (issue_twr),
       .seq_issue_cmd_valid   (issue_cmd_valid),
       .seq_issue_cmd         (issue_cmd),
+      .seq_issue_offer_en    (issue_offer_en),
+      .seq_issue_cmd_drop    (issue_cmd_drop),
       .seq_issue_probe_start (issue_probe_start),
       .seq_issue_probe_cmd   (inst.cmd),
       .seq_issue_probe_units (inst.unit_set),
