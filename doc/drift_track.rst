@@ -110,6 +110,24 @@ converter, the count of a finished read always goes straight into it, and
 no count is ever held for a later conversion. A request ends with the done
 pulse or when its channel gives up.
 
+The window is checked again at the command port. The sequencer decodes a
+command of the job only while the grant is high, and the issue unit puts
+it on offer only in a cycle in which the grant is high, so a window that
+closes between the decode and the port keeps the command inside the engine
+(*Training engine design note*, Oscillator jobs). The grant is low from the
+cycle after ``dfi_init_start`` is seen and in the cycle of a give-up, and
+the request falls in the cycle after either, which withdraws a command that
+is not yet on offer. A command that is already on offer is finished.
+
+The engine sees only ``cmd_req_ready`` of its offer, so it cannot tell a
+command that waits for the controller from one that the response filter
+holds back (its channel has a stale response or drains) or one that waits
+behind a recovery offer on the port. It counts both as on offer, and such a
+command reaches the port when the hold ends, whether the window is still
+open or not. By *Morwong-PHY interface specification*, section Owed
+responses, a channel is held back outside a handshake only after a recovery
+command was left on offer by its own time-out. No test covers this case.
+
 Conversion
 ~~~~~~~~~~
 
@@ -298,10 +316,11 @@ Decisions not fixed by the specification
 ----------------------------------------
 
 * Jobs are granted round robin among the channels whose window is open.
-  A job whose window closes after it was granted holds the sequencer until
-  the window opens again or its channel gives up, so the other channels'
-  jobs wait for at most ``max(TPHYUPD_RESP, 1) + 2`` cycles. Withdrawing it
-  instead could leave an MRR of a half-done read on the port.
+  A job whose window closes after it was granted holds the sequencer, with
+  its command held back in the engine, until the window opens again or its
+  channel gives up, so the other channels' jobs wait for at most
+  ``max(TPHYUPD_RESP, 1) + 2`` cycles. Withdrawing it instead could leave an
+  MRR of a half-done read on the port.
 * A read waits until the converter is idle, which delays it by at most one
   conversion (about 36 cycles) and removes any count buffer.
 * The window is held from the request through the start, the run, the

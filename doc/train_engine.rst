@@ -52,7 +52,9 @@ more than one cycle move the sequencer into a sub-state, and it returns to
 decode when they finish. We count cycles by the registered outputs: an
 instruction decoded in cycle ``d`` shows its first request in cycle ``d+1``.
 Every command, trim, MR table and job output comes from a flop, gated only by
-``safe_eng_abort``.
+``safe_eng_abort``. The one exception is the valid of a tracking command,
+which is also gated by its channel's grant until it has been on offer (see
+Oscillator jobs).
 
 Instruction format
 ~~~~~~~~~~~~~~~~~~
@@ -207,6 +209,8 @@ Instruction timing
   after the response beat of the channel, whose bits 7:0 are kept.
 * OP_CMD offers its command from ``d+1`` and decodes again in the cycle after
   it is taken.
+* A command of an oscillator job is offered from the first of these cycles in
+  which its channel's window is open.
 * A write-back walk (EYE_WB, VREF_WB, VREF_TWR of a non-uniform point) writes
   one word a cycle from ``d+2`` in ascending unit order, and the next decode
   follows the last write.
@@ -297,12 +301,24 @@ keeps the channel and the kind of the job it took. A job runs to its end
 before another starts, so the two MRRs of a read have no command of another
 channel between them.
 
-The routine issues its commands only while that channel's
-``dfi_eng_win_grant`` is high, which is checked when the instruction is
-decoded. A command once offered stays on offer until it is taken. The job
-is given up, with no done pulse, when the request falls, names another
-channel or kind, or a job start arrives before a command. An MRR already
-taken has its response consumed first. ``seq_drift_osc_done`` pulses only
+OP_CMD and OP_MRR of these routines are decoded only while the channel's
+``dfi_eng_win_grant`` is high. The command then reaches the port from the
+issue unit's register one cycle later, or three cycles later for an MRR, and
+the controller can close the window in between. The issue unit therefore
+gates the first offer again with the grant of the same cycle
+(``ctrl_issue_offer_en``). A loaded tracking command waits in the register
+until a cycle in which the window is open, goes on offer in that cycle, and
+then stays on offer until it is taken, whatever the grant does. The issue
+unit remembers that the command is on offer in a flop (``offered``), so the
+engine's valid never falls before the transfer.
+
+The job is given up, with no done pulse, when the request falls, names
+another channel or kind, or a job start arrives. A command that is loaded
+but not yet on offer is withdrawn in that cycle (``ctrl_issue_cmd_drop``),
+and the sequencer is idle from the second cycle after. The grant gate is closed
+in the same cycle, so a give-up or a handshake is never followed by a first
+offer. A command already on offer is finished, and an MRR already taken has
+its response consumed first. ``seq_drift_osc_done`` pulses only
 while the request still names the job, two cycles after a start job's
 OSC_START is taken and two cycles after the response beat of a read job's
 OSC_MSB MRR reaches the engine. The count, the OSC_BASE word and the WR_OFS
