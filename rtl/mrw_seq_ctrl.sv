@@ -714,9 +714,10 @@ module mrw_seq_ctrl
   assign ctrl_seq_pat_inv = pat_inv_q;
   assign ctrl_seq_osc_done = ctrl_q.osc_done;
 
-  // A tracking command is first offered in a cycle in which its window is open, so the
-  // decode-time check alone is not enough. One not yet on offer when the job is given up
-  // is withdrawn.
+  // A tracking command must first go on offer in a cycle in which its window is open, but it
+  // is loaded one or more cycles earlier, so the grant of the offer cycle gates it. This is a
+  // path from dfi_phyupd_ack and dfi_ctrlupd_req to cmd_req_valid. A command not yet on offer
+  // when the job is given up is withdrawn.
   assign ctrl_issue_offer_en = !ctrl_q.drift || (win_grant && !drift_quit);
   assign ctrl_issue_cmd_drop = drift_quit && (ctrl_q.state == SEQ_CMD);
 
