@@ -44,6 +44,8 @@ module mrw_seq_ctrl
     output trim_wr_t ctrl_issue_twr,
     output logic     ctrl_issue_cmd_valid,
     output cmd_req_t ctrl_issue_cmd,
+    output logic     ctrl_issue_offer_en,
+    output logic     ctrl_issue_cmd_drop,
     output logic     ctrl_issue_probe_start,
 
     // UNIT STORE AND OSCILLATOR CORRECTION
@@ -538,6 +540,9 @@ module mrw_seq_ctrl
             ctrl_d.pc = ctrl_q.pc + 1'b1;
             ctrl_d.state = SEQ_DECODE;
           end
+        end else if (ctrl_q.drift && !issue_ctrl_cmd_busy) begin
+          ctrl_d.drift = 1'b0;
+          ctrl_d.state = SEQ_IDLE;
         end
       end
 
@@ -702,6 +707,13 @@ module mrw_seq_ctrl
   assign ctrl_seq_pat_hi = pat_hi_q;
   assign ctrl_seq_pat_inv = pat_inv_q;
   assign ctrl_seq_osc_done = ctrl_q.osc_done;
+
+  // A tracking command must first go on offer in a cycle in which its window is open, but it
+  // is loaded one or more cycles earlier, so the grant of the offer cycle gates it. This is a
+  // path from dfi_phyupd_ack and dfi_ctrlupd_req to cmd_req_valid. A command not yet on offer
+  // when the job is given up is withdrawn.
+  assign ctrl_issue_offer_en = !ctrl_q.drift || (win_grant && !drift_quit);
+  assign ctrl_issue_cmd_drop = drift_quit && (ctrl_q.state == SEQ_CMD);
 
   // gate tracking handover of the closing pass
   assign ctrl_seq_track_on = (ctrl_q.state == SEQ_DECODE) && (inst.op == OP_TRACK_ON) &&
