@@ -130,14 +130,17 @@ default table         write with a partial strobe or while ``CTRL.LOCK`` is 1,
                       or read of an uncorrectable word
 active window         any write
 shadow window         write with a partial strobe, or write while
-                      ``dfi_regs_hs_busy`` is high and ``dfi_regs_hs_fsp``
-                      equals the target set point, or read that the store
-                      answers with ``store_regs_ue``
+                      ``dfi_regs_hs_fsp_valid`` is high and
+                      ``dfi_regs_hs_fsp`` equals the target set point, or
+                      read that the store answers with ``store_regs_ue``
 ===================== =========================================================
 
-The handshake check uses ``dfi_regs_hs_busy`` and ``dfi_regs_hs_fsp`` as
-they stand in A1. A handshake that starts after A1 does not refuse the
-write. ``apb_pstrb`` is ignored on reads and ``apb_pprot`` is ignored.
+The handshake check uses ``dfi_regs_hs_fsp_valid`` and ``dfi_regs_hs_fsp``
+as they stand in A1. A handshake that starts after A1 does not refuse the
+write. The flag is low during a handshake to an index of ``NUM_FSP`` or
+more, which trains and loads nothing, so such a handshake refuses no shadow
+write although ``STATUS.HS_BUSY`` reads 1. ``apb_pstrb`` is ignored on reads
+and ``apb_pprot`` is ignored.
 
 Tables
 ------

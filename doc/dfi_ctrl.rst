@@ -136,6 +136,11 @@ because a controller may hold start until complete. After any handshake a new on
 Busy and training flags. ``dfi_eng_hs_busy`` and ``dfi_regs_hs_busy`` are high
 in every state other than ``BOOT`` and ``IDLE``, that is from the cycle after
 start is seen until the cycle ``dfi_init_complete`` rises.
+``dfi_regs_hs_fsp_valid`` is high in the same cycles when the sampled index
+is below ``NUM_FSP``, and then ``dfi_regs_hs_fsp`` names the set point the
+handshake trains or loads. The register file refuses shadow writes to that
+set point only while the flag is high, because a handshake to an out-of-range
+index touches no set point.
 ``dfi_drv_train_open`` is high from the cycle of the TRAIN or RESTORE
 ``dfi_eng_job_start`` pulse to the cycle of ``eng_dfi_job_done`` or the abort,
 because the closing pass of a restore writes trims too. ``dfi_regs_training``
@@ -346,7 +351,8 @@ Decisions not fixed by the specification
 * The recovery timer also covers the wait for an earlier offer, and counts
   from the start pulse.
 * ``dfi_regs_hs_fsp`` shows the low three bits of the sampled index, also for
-  an out-of-range index.
+  an out-of-range index, and ``dfi_regs_hs_fsp_valid`` is low for such an
+  index.
 * After a phyupd timeout the channel waits for the tracker to drop its
   request. A tracker that keeps its request high gets no further window.
 * A window opened by ``dfi_ctrlupd_req`` also carries the commands of an

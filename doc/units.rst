@@ -343,6 +343,7 @@ Port                               Dir    Type                        Meaning
 ``dfi_regs_active_fsp``            in     [2:0]
 ``dfi_regs_hs_busy``               in     logic                       a handshake is in progress
 ``dfi_regs_hs_fsp``                in     [2:0]                       its target set point
+``dfi_regs_hs_fsp_valid``          in     logic                       busy with an index below ``NUM_FSP``
 ``dfi_regs_training``              in     logic                       a training job runs
 ``dfi_regs_complete``              in     logic                       ``dfi_init_complete``
 ``dfi_regs_job_end``               in     logic                       pulse, a training job ended

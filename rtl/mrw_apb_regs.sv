@@ -61,6 +61,7 @@ module mrw_apb_regs
     input  logic        [    FSP_W-1:0] dfi_regs_active_fsp,
     input  logic                        dfi_regs_hs_busy,
     input  logic        [    FSP_W-1:0] dfi_regs_hs_fsp,
+    input  logic                        dfi_regs_hs_fsp_valid,
     input  logic                        dfi_regs_training,
     input  logic                        dfi_regs_complete,
     input  logic                        dfi_regs_job_end,
@@ -260,7 +261,7 @@ module mrw_apb_regs
 
   assign access_start = apb_psel && apb_penable && (access_state_q == ACC_IDLE);
   assign strobe_full  = (apb_pstrb == 4'hF);
-  assign hs_conflict  = dfi_regs_hs_busy && (dfi_regs_hs_fsp == decode_q.fsp);
+  assign hs_conflict  = dfi_regs_hs_fsp_valid && (dfi_regs_hs_fsp == decode_q.fsp);
 
   function automatic logic reg_read_only(input logic [WORD_W-1:0] word);
     return (word == REG_ID[5:2]) || (word == REG_PARAM[5:2]) || (word == REG_STATUS[5:2]) ||

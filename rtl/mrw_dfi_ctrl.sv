@@ -58,6 +58,7 @@ module mrw_dfi_ctrl
     output logic        [    FSP_W-1:0] dfi_regs_active_fsp,
     output logic                        dfi_regs_hs_busy,
     output logic        [    FSP_W-1:0] dfi_regs_hs_fsp,
+    output logic                        dfi_regs_hs_fsp_valid,
     output logic                        dfi_regs_training,
     output logic                        dfi_regs_complete,
     output logic                        dfi_regs_job_end,
@@ -634,6 +635,8 @@ module mrw_dfi_ctrl
   assign dfi_regs_active_fsp = active_fsp_q;
   assign dfi_regs_hs_busy = hs_busy;
   assign dfi_regs_hs_fsp = hs_target_q[FSP_W-1:0];
+  // An out-of-range index trains and loads nothing, so it names no set point.
+  assign dfi_regs_hs_fsp_valid = hs_busy && target_in_range;
   assign dfi_regs_training = train_open_q && (job_q == JOB_TRAIN);
   assign dfi_regs_complete = complete_q;
   assign dfi_regs_job_end = job_end_q;

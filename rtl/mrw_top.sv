@@ -162,6 +162,7 @@ module mrw_top
   logic        [    FSP_W-1:0]             dfi_regs_active_fsp;
   logic                                    dfi_regs_hs_busy;
   logic        [    FSP_W-1:0]             dfi_regs_hs_fsp;
+  logic                                    dfi_regs_hs_fsp_valid;
   logic                                    dfi_regs_training;
   logic                                    dfi_regs_complete;
   logic                                    dfi_regs_job_end;
@@ -265,6 +266,7 @@ module mrw_top
       .dfi_regs_active_fsp      (dfi_regs_active_fsp),
       .dfi_regs_hs_busy         (dfi_regs_hs_busy),
       .dfi_regs_hs_fsp          (dfi_regs_hs_fsp),
+      .dfi_regs_hs_fsp_valid    (dfi_regs_hs_fsp_valid),
       .dfi_regs_training        (dfi_regs_training),
       .dfi_regs_complete        (dfi_regs_complete),
       .dfi_regs_job_end         (dfi_regs_job_end),
@@ -425,6 +427,7 @@ module mrw_top
       .dfi_regs_active_fsp    (dfi_regs_active_fsp),
       .dfi_regs_hs_busy       (dfi_regs_hs_busy),
       .dfi_regs_hs_fsp        (dfi_regs_hs_fsp),
+      .dfi_regs_hs_fsp_valid  (dfi_regs_hs_fsp_valid),
       .dfi_regs_training      (dfi_regs_training),
       .dfi_regs_complete      (dfi_regs_complete),
       .dfi_regs_job_end       (dfi_regs_job_end),
