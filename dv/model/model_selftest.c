@@ -1175,11 +1175,10 @@ typedef struct {
 static event_t events[20000];
 static int event_count;
 
-/* Run a job to its end, answering every result from the device */
-static void run_job(int fsp)
+/* Run the job begun last to its end, answering every result from the device */
+static void run_events(void)
 {
     event_count = 0;
-    mrw_model_job_begin_regs(fsp);
     for (;;) {
         event_t *e = &events[event_count < 19999 ? event_count : 19999];
         e->type = mrw_model_job_next(e->ev, e->data);
@@ -1203,6 +1202,18 @@ static void run_job(int fsp)
         if (e->type == EV_END || event_count > 200000)
             break;
     }
+}
+
+static void run_job(int fsp)
+{
+    mrw_model_job_begin_regs(fsp);
+    run_events();
+}
+
+static void run_restore(int fsp, const int *words)
+{
+    mrw_model_restore_begin_regs(fsp, words);
+    run_events();
 }
 
 static void device_reset(int lanes, int taps)
@@ -1587,6 +1598,8 @@ static void test_restore(void)
     static int words[512];
     int ev[8];
     int data[8];
+    int first;
+    int i;
 
     /*
      * Restore without OSC: CA_VREF then WR_VREF MRW per channel, {opcode[7], code}; the
@@ -1670,6 +1683,87 @@ static void test_restore(void)
     expect_int("restore osc gate", mrw_model_job_word(0, 17), 0x0404);
     expect_int("restore osc wr", mrw_model_job_word(0, 8), 0x0025);
     expect_int("restore osc base", mrw_model_job_word(0, 24), 0x83E8);
+
+    /*
+     * Restore with OSC, one channel of four lanes, loaded OSC_BASE 0x83E8 (1000) and count
+     * 990: desired 11, as in the OSC job above. Each lane moves its WR_DQ words by 11 less
+     * its WR_OFS word and then clears a non-zero WR_OFS, lane 0 first; OSC_BASE comes last.
+     *   lane 0, WR_OFS 0: 0x0030 (48) to 59 = 0x003B, no WR_OFS write
+     *   lane 1, WR_OFS 20: move -9, bit 0 0x0005 saturates at 0x0000, 0x0110 (80) to
+     *     71 = 0x0107; WR_OFS 0
+     *   lane 2, WR_OFS 11: move 0, no WR_DQ write; WR_OFS 0
+     *   lane 3, WR_OFS -3: move 14, bit 0 0xFF30 (16368) to 16382 = 0xFF3E, bit 1 0xFF38
+     *     (16376) saturates at 0xFF3F, 0x0100 (64) to 78 = 0x010E; WR_OFS 0
+     * then OSC_BASE 0x83DE: 28 writes after the second MRR byte.
+     */
+    mrw_model_build(1, 4, 64, 2);
+    device_reset(4, 64);
+    memset(words, 0, sizeof(words));
+    for (i = 0; i < 4; i++) {
+        device.lo[2][i] = 230;
+        device.hi[2][i] = 290;
+        words[32 * i + 17] = 0x0404;
+    }
+    device.mrr[0] = 0xDE;
+    device.mrr[1] = 0x03;
+    setup_job_regs(0x00080180, 0x0208, 0x20);
+    for (i = 0; i < 8; i++) {
+        words[8 + i] = 0x0030;
+        words[32 + 8 + i] = i == 0 ? 0x0005 : 0x0110;
+        words[64 + 8 + i] = 0x0200;
+        words[96 + 8 + i] = i == 0 ? 0xFF30 : (i == 1 ? 0xFF38 : 0x0100);
+    }
+    words[19] = 0;
+    words[32 + 19] = 20;
+    words[64 + 19] = 11;
+    words[96 + 19] = 0xFFFD;
+    words[24] = 0x83E8;
+    run_restore(0, words);
+    first = -1;
+    for (i = 0; i < event_count; i++)
+        if (events[i].type == EV_RESULT && events[i].ev[2] == 1)
+            first = i + 1;
+    expect_int("offset restore mrr results", count_events(EV_RESULT, 1, -1), 2);
+    for (i = 0; i < 8; i++)
+        expect_event("offset lane 0 wr", first + i, EV_TRIM, 0, 8 + i, 0x003B);
+    expect_event("offset lane 1 wr 0", first + 8, EV_TRIM, 0, 40, 0x0000);
+    for (i = 1; i < 8; i++)
+        expect_event("offset lane 1 wr", first + 8 + i, EV_TRIM, 0, 40 + i, 0x0107);
+    expect_event("offset lane 1 ofs", first + 16, EV_TRIM, 0, 51, 0);
+    expect_event("offset lane 2 ofs", first + 17, EV_TRIM, 0, 83, 0);
+    expect_event("offset lane 3 wr 0", first + 18, EV_TRIM, 0, 104, 0xFF3E);
+    expect_event("offset lane 3 wr 1", first + 19, EV_TRIM, 0, 105, 0xFF3F);
+    for (i = 2; i < 8; i++)
+        expect_event("offset lane 3 wr", first + 18 + i, EV_TRIM, 0, 104 + i, 0x010E);
+    expect_event("offset lane 3 ofs", first + 26, EV_TRIM, 0, 115, 0);
+    expect_event("offset base", first + 27, EV_TRIM, 0, 24, 0x83DE);
+    expect_int("offset step after base", events[first + 28].type, EV_STEP);
+    expect_int("offset lane 2 wr kept", mrw_model_job_word(0, 64 + 8), 0x0200);
+    expect_int("offset lane 1 ofs word", mrw_model_job_word(0, 51), 0);
+
+    /*
+     * The same words with the baseline's valid bit clear: the count is rejected, no WR_DQ
+     * word moves, and WR_OFS of lanes 1, 2 and 3 is still cleared before OSC_BASE 0x83DE.
+     */
+    device_reset(4, 64);
+    for (i = 0; i < 4; i++) {
+        device.lo[2][i] = 230;
+        device.hi[2][i] = 290;
+    }
+    device.mrr[0] = 0xDE;
+    device.mrr[1] = 0x03;
+    words[24] = 0x03E8;
+    run_restore(0, words);
+    first = -1;
+    for (i = 0; i < event_count; i++)
+        if (events[i].type == EV_RESULT && events[i].ev[2] == 1)
+            first = i + 1;
+    expect_event("rejected lane 1 ofs", first, EV_TRIM, 0, 51, 0);
+    expect_event("rejected lane 2 ofs", first + 1, EV_TRIM, 0, 83, 0);
+    expect_event("rejected lane 3 ofs", first + 2, EV_TRIM, 0, 115, 0);
+    expect_event("rejected base", first + 3, EV_TRIM, 0, 24, 0x83DE);
+    expect_int("rejected step after base", events[first + 4].type, EV_STEP);
+    expect_int("rejected lane 3 wr kept", mrw_model_job_word(0, 104), 0xFF30);
 
     mrw_model_build(2, 2, 64, 4);
     setup_job_regs(0x000803FF, 0x0408, 0x20);

@@ -451,20 +451,30 @@ static void osc_correction(void)
         int msb;
         int count;
         int desired;
+        int rejected;
+        int lane;
         command(ch, STEP_CLOSING, OP_MRR, job.mrt[MRT_OSC_LSB] >> 8, 0, 1, 0, -1, NULL);
         command(ch, STEP_CLOSING, OP_MRR, job.mrt[MRT_OSC_MSB] >> 8, 0, 1, 0, -1, NULL);
         lsb = need_result(ch, STEP_CLOSING, 1, -1) & 0xFF;
         msb = need_result(ch, STEP_CLOSING, 1, -1) & 0x7F;
         count = (msb << 8) | lsb;
-        if (!mrw_model_osc_desired(job.osc_k, count, job.word[ch][SLOT_OSC_BASE], job.osc_window,
-                                   &desired) &&
-            desired != 0) {
-            int u;
-            for (u = 0; u < 8 * mrw_build.lanes; u++) {
-                int slot = unit_slot(&search_wr, u);
-                trim_write(ch, STEP_CLOSING, MRW_TWR_WORD, slot,
-                           move_delay(job.word[ch][slot], desired), 0);
+        rejected = mrw_model_osc_desired(job.osc_k, count, job.word[ch][SLOT_OSC_BASE],
+                                         job.osc_window, &desired);
+
+        /* A lane's WR_DQ words already hold its applied offset, so they move by the rest */
+        for (lane = 0; lane < mrw_build.lanes; lane++) {
+            int ofs_slot = SLOTS_PER_LANE * lane + SLOT_WR_OFS;
+            int applied = (short)(job.word[ch][ofs_slot] & 0xFFFF);
+            if (!rejected && desired != applied) {
+                int bit;
+                for (bit = 0; bit < 8; bit++) {
+                    int slot = unit_slot(&search_wr, 8 * lane + bit);
+                    trim_write(ch, STEP_CLOSING, MRW_TWR_WORD, slot,
+                               move_delay(job.word[ch][slot], desired - applied), 0);
+                }
             }
+            if (applied != 0)
+                trim_write(ch, STEP_CLOSING, MRW_TWR_WORD, ofs_slot, 0, 0);
         }
         trim_write(ch, STEP_CLOSING, MRW_TWR_WORD, SLOT_OSC_BASE, 0x8000 | count, 0);
         step_end(ch, STEP_CLOSING, 0);
