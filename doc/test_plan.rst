@@ -553,6 +553,26 @@ train_restore         Switches among four trained set points: every restore MRW,
                       device's CA and write Vrefs, the restored words (DR-03);
                       with ``+DRIFT=1`` the delays drift between switches, so
                       the closing pass has to move the words.
+restore_tracked       A write DQ drift of 1 tap per 20,000 cycles from the first
+                      ``dfi_init_start``, both tracking loops on, every phyupd
+                      request granted within 8 cycles and OSC_K for a count near
+                      13,000. Set point 0 is trained with the oscillator step
+                      alone, on a device whose write DQ centres and gate windows
+                      sit at the default words, tracked for 110,000 cycles until
+                      every lane has a write offset, left for 40,000 cycles on
+                      set point 1 and restored. The restore's writes and commands
+                      (each lane moved by ``desired`` less its WR_OFS, non-zero
+                      WR_OFS words cleared), the words at ``dfi_init_complete``
+                      and the WR_OFS and OSC_BASE words after it are checked
+                      against the model, and the left shadow against the trained
+                      words plus each lane's offsets. While set point 0 is active,
+                      after its training and after its restore, every write DQ
+                      bit must stay within 3 taps of the device model's centre in
+                      every cycle. With ``+LANE_SKEW=1`` each lane's WR_DQ and
+                      WR_OFS shadow words are moved together by a step of their
+                      own before the restore, because the device model drifts
+                      every lane alike. Also at NUM_CH 4 with LANES_PER_CH 4 and
+                      at TAPS_PER_UI 256 with P = 7.
 drift_residual        A drift of 1 tap per 20,000 cycles of the write DQS-to-DQ
                       delay and of the gate window, started before
                       ``dfi_init_start``, through the training (checked against

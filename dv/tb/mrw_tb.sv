@@ -1229,6 +1229,7 @@ module mrw_tb
   `include "mrw_tb_track_step.svh"
   `include "mrw_tb_gate_job.svh"
   `include "mrw_tb_error_path.svh"
+  `include "mrw_tb_restore.svh"
 `endif
 
   // ---------------------------------------------------------------------
@@ -1352,6 +1353,7 @@ module mrw_tb
         if (!ran) track_step_tests(test_name, ran);
         if (!ran) gate_job_tests(test_name, ran);
         if (!ran) error_path_tests(test_name, ran);
+        if (!ran) restore_tests(test_name, ran);
 `endif
         if (!ran) fail($sformatf("unknown test %s", test_name));
       end
