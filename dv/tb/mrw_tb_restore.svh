@@ -7,7 +7,7 @@
   // both set points sit there, so the words of set point 0 start at the true centres.
   localparam int RT_F = 0;
   localparam int RT_G = 1;
-  localparam int RT_STEPS = 8'h80;
+  localparam int RT_STEPS = 'h80;
   localparam int RT_PHASES = 3;  // 0 unchecked, 1 set point 0 trained, 2 restored
 
   // Write DQ error against the device model's centre, sampled while set point 0 is active
@@ -289,11 +289,11 @@
         for (int b = 0; b < 8; b++)
           check_eq($sformatf("set point %0d shadow ch %0d lane %0d bit %0d: WR_DQ less WR_OFS", f,
                              ch, lane, b),
-                   longint'(linear_of(exp_shadow[f][ch][base+SLOT_WR_DQ0+b]) - offset),
+                   longint'(linear_of(exp_shadow[f][ch][base+SLOT_WR_DQ0+b])) - longint'(offset),
                    longint'(linear_of(trained[ch][base+SLOT_WR_DQ0+b])));
         check_eq($sformatf("set point %0d shadow ch %0d lane %0d: GATE less the GATE_OFS change",
                            f, ch, lane),
-                 longint'(linear_of(exp_shadow[f][ch][base+SLOT_GATE]) - gate_offset),
+                 longint'(linear_of(exp_shadow[f][ch][base+SLOT_GATE])) - longint'(gate_offset),
                  longint'(linear_of(trained[ch][base+SLOT_GATE])));
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
