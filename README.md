@@ -209,9 +209,6 @@ this is not release 1.0.
   cycles of a job without a lane operation. It passes in the simulator, and coverage
   leaves that run out. The cause was not traced, so a design fault in the hold of
   handed-over gate steps during a job is not ruled out.
-- `shadow_oor_handshake` fails on this state, and its lines are marked `xfail`: a shadow
-  write during a handshake to an index of NUM_FSP or more ends with PSLVERR and is not
-  stored when the index's low three bits name a set point of the build.
 - The tracking scoreboard restarts a measurement's give-up timing when an `OSC_START`
   left on offer by a give-up is taken later, and it checks the dropping of a cancelled
   read's response only through the trim bus.
