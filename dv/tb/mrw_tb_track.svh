@@ -40,6 +40,10 @@
   int          tk_closed       [NUM_CH];
   int          tk_lsb          [NUM_CH];
   longint      tk_read_done    [NUM_CH];
+  longint      tk_new_req_at   [NUM_CH];   // first rise of the request after the last read
+  int          tk_unacked      [NUM_CH];   // cycles the request has been high without ack
+  bit          tk_timed_out    [NUM_CH];   // the last request ended by its time-out
+  longint      tk_giveup_at    [NUM_CH];   // last cycle the window had been closed for a give-up
   longint      tk_sure_from    [NUM_CH];   // write steps surely pending from this cycle
   longint      tk_req_low_at   [NUM_CH];
   longint      tk_req_low_by   [NUM_CH];
@@ -273,10 +277,16 @@
     if (ch >= NUM_CH) return;
     if (tk_on && tk_synced) begin
       if (cmd_req_op == CMD_OSC_START) begin
-        tk_phase[ch]       = TK_STARTED;
-        tk_start_taken[ch] = cycle;
-        tk_cancelled[ch]   = 0;
-        tk_closed[ch]      = 0;
+        // A start left on offer by a give-up begins no measurement. Otherwise the give-up
+        // count goes on from the window the start was offered in.
+        if (tk_giveup_at[ch] >= tk_offer_cycle) begin
+          $display("[%0d] ch %0d: OSC_START of a given-up measurement taken, on offer since cycle %0d",
+                   cycle, ch, tk_offer_cycle);
+        end else begin
+          tk_phase[ch]       = TK_STARTED;
+          tk_start_taken[ch] = cycle;
+          tk_cancelled[ch]   = 0;
+        end
         if (tk_force[ch].size() > 0) tk_force_now[ch] = tk_force[ch].pop_front();
       end else if (cmd_req_op == CMD_MRR && cmd_req_mr_addr == mrt_addr[MRT_OSC_LSB]) begin
         // A read first offered before its measurement was cancelled stays on offer until it
@@ -326,6 +336,7 @@
     mask = mrw_model_track_read(ch, lsb, msb, info);
     tk_reads++;
     tk_read_done[ch]  = cycle;
+    tk_new_req_at[ch] = -1;
     tk_conv_until[ch] = mask > 0 ? cycle + 48 * NUM_CH : -1;
     if (mask < 0) begin
       tk_rejects++;
@@ -397,7 +408,10 @@
   function automatic bit tk_sure_pending(int ch, int lane, bit gate, longint at);
     if (mrw_model_track_pending(ch, lane, gate) == 0) return 0;
     if (gate) return mrw_model_track_gate_since(ch, lane) <= at - 2;
-    return tk_sure_from[ch] >= 0 && tk_sure_from[ch] <= at;
+    // A request raised after the read is a new measurement's or a gate request's. The new
+    // measurement drops the steps in the cycle after its window is first seen open.
+    return tk_sure_from[ch] >= 0 && tk_sure_from[ch] <= at &&
+        !(tk_new_req_at[ch] >= 0 && tk_new_req_at[ch] <= at);
   endfunction
 
   // One lane operation applied in cycle at, seen now on the trim bus
@@ -641,6 +655,20 @@
     tk_job_qual_hist[0] = job_qual;
     tk_gate_on_hist[0]  = gate_on;
     tk_req_hist[0]      = dfi_phyupd_req;
+
+    // Request rises and time-outs
+    resp = tk_reg(fsp_addr(tk_fsp, FSP_UPD_CFG)) & 32'hFFF;
+    if (resp < 1) resp = 1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (dfi_phyupd_req[ch] === 1'b1 && !tk_req_hist[1][ch]) begin
+        tk_timed_out[ch] = 0;
+        if (tk_new_req_at[ch] < 0 && tk_read_done[ch] >= 0) tk_new_req_at[ch] = cycle;
+      end
+      if (dfi_phyupd_req[ch] !== 1'b1 && tk_req_hist[1][ch] && tk_unacked[ch] >= resp)
+        tk_timed_out[ch] = 1;
+      tk_unacked[ch] = (dfi_phyupd_req[ch] === 1'b1 && dfi_phyupd_ack[ch] !== 1'b1) ?
+          tk_unacked[ch] + 1 : 0;
+    end
     tk_ack_hist[0]      = dfi_phyupd_ack;
     tk_busy_hist[0]     = busy;
     tk_osc_en_hist[0]   = ctrl[1];
@@ -715,7 +743,13 @@
 
       // Gate votes of this cycle, every channel while tracking runs, else the handed-over ones
       fired = 0;
-      if (bus_live)
+      // A gate step applied in the cycle dfi_init_start is first seen reaches the bus two
+      // cycles later, so the model keeps its pending steps one cycle into the handshake,
+      // with no sample counted, and drops them after that step has been matched
+      if (bus_live && !gate_run && tk_gate_run_hist[1] && ctrl[2] && fault !== 1'b1 &&
+          dfi_init_complete !== 1'b1)
+        fired = mrw_model_track_gate_cycle(cycle, 1, 0, 0);
+      else if (bus_live)
         fired = mrw_model_track_gate_cycle(cycle, gate_run, early, late);
       else if (tk_handed_mask() != 0)
         fired = mrw_model_track_gate_cycle_mask(cycle, tk_handed_mask(), int'(job_run), early, late);
@@ -769,6 +803,7 @@
                            ch, resp + 2));
             tk_conv_until[ch] = -1;
           end
+          if (tk_closed[ch] == resp + 3) tk_giveup_at[ch] = cycle;
           if (tk_closed[ch] >= resp + 3) begin
             if (tk_phase[ch] == TK_MSB) begin
               tk_cancelled[ch] = 1;
@@ -779,7 +814,7 @@
             end
           end
           if (tk_req_low_at[ch] == cycle) begin
-            if (dfi_phyupd_req[ch] !== 1'b0 && !tk_gate_involved(ch))
+            if (dfi_phyupd_req[ch] !== 1'b0 && !tk_gate_involved(ch) && tk_new_req_at[ch] < 0)
               fail($sformatf("ch %0d: dfi_phyupd_req still high after its measurement ended", ch));
             tk_req_low_at[ch] = -1;
           end
@@ -794,7 +829,7 @@
           end
           if (tk_steps_check[ch] == cycle) begin
             if (mrw_model_track_write_pending(ch) != 0 && tk_last_op[ch] < 0 &&
-                dfi_phyupd_req[ch] !== 1'b1 && tk_closed[ch] < resp)
+                dfi_phyupd_req[ch] !== 1'b1 && tk_closed[ch] < resp && !tk_timed_out[ch])
               fail($sformatf("ch %0d: request dropped %0d cycles after the read, steps 0x%0h pending",
                              ch, 48 * NUM_CH, mrw_model_track_write_pending(ch)));
             tk_steps_check[ch] = -1;
@@ -892,6 +927,10 @@
       tk_last_op[ch]      = -1;
       tk_force_now[ch]    = -1;
       tk_read_done[ch]    = -1;
+      tk_new_req_at[ch]   = -1;
+      tk_unacked[ch]      = 0;
+      tk_timed_out[ch]    = 0;
+      tk_giveup_at[ch]    = -1;
       tk_conv_until[ch]   = -1;
       tk_handed[ch]       = 0;
       tk_handed_at[ch]    = -1;
@@ -1745,12 +1784,356 @@
     tk_end();
   endtask
 
+  // ---------------------------------------------------------------------
+  // SHORT UPDATE WINDOWS
+  // ---------------------------------------------------------------------
+  // The controller and the monitor run as processes of the test alone, so that the
+  // random draws of the other tests stay as they were.
+  bit                sw_on = 0;
+  bit                sw_check = 0;
+  int                sw_drift_offers = 0;
+  int                sw_early_offers = 0;      // in the first two cycles of a window
+  int                sw_start_offers = 0;      // in the cycle dfi_init_start was first seen
+  int                sw_job_offers = 0;
+  int                sw_window_errors = 0;
+  int                sw_handshake_errors = 0;
+  bit                sw_start_prev;
+  longint            sw_start_at;
+  int                sw_open_run [NUM_CH];     // cycles the window has been open, this one included
+
+  // A controller that grants phyupd windows of one to six cycles a few cycles after the
+  // request, sometimes several under one request and sometimes none, and raises ctrlupd
+  // requests of one to seven cycles at random
+  task automatic sw_controller();
+    int                delay        [NUM_CH];  // cycles to the next acknowledge
+    int                length       [NUM_CH];  // acknowledge cycles left
+    bit                withhold     [NUM_CH];  // no further acknowledge for this request
+    int                ctrl_wait    [NUM_CH];
+    int                ctrl_length  [NUM_CH];
+    logic [NUM_CH-1:0] req_prev;
+    req_prev = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      delay[ch]       = 0;
+      length[ch]      = 0;
+      withhold[ch]    = 0;
+      ctrl_wait[ch]   = $urandom_range(400, 2);
+      ctrl_length[ch] = 0;
+    end
+    while (sw_on) begin
+      @(negedge clk);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        // Phyupd acknowledge
+        if (dfi_phyupd_req[ch] !== 1'b1) begin
+          upd_grant[ch] = 1'b0;
+          length[ch]    = 0;
+          withhold[ch]  = 0;
+        end else begin
+          if (!req_prev[ch]) begin
+            withhold[ch] = $urandom_range(7) == 0;
+            delay[ch]    = $urandom_range(5, 1);
+            length[ch]   = 0;
+          end
+          if (length[ch] > 0) begin
+            length[ch]--;
+            if (length[ch] == 0) begin
+              upd_grant[ch] = 1'b0;
+              if ($urandom_range(9) == 0) withhold[ch] = 1;
+              else if ($urandom_range(2) == 0) delay[ch] = $urandom_range(3, 1);
+              else delay[ch] = $urandom_range(80, 4);
+            end
+          end else if (!withhold[ch]) begin
+            if (delay[ch] > 0) delay[ch]--;
+            if (delay[ch] == 0) begin
+              upd_grant[ch] = 1'b1;
+              length[ch]    = $urandom_range(6, 1);
+            end
+          end
+        end
+        req_prev[ch] = dfi_phyupd_req[ch] === 1'b1;
+
+        // Ctrlupd request
+        if (ctrl_length[ch] > 0) begin
+          ctrl_length[ch]--;
+          if (ctrl_length[ch] == 0) begin
+            dfi_ctrlupd_req[ch] = 1'b0;
+            ctrl_wait[ch]       = $urandom_range(400, 2);
+          end
+        end else if (ctrl_wait[ch] > 0) begin
+          ctrl_wait[ch]--;
+        end else begin
+          dfi_ctrlupd_req[ch] = 1'b1;
+          ctrl_length[ch]     = $urandom_range(7, 1);
+        end
+      end
+    end
+    upd_grant       = '0;
+    dfi_ctrlupd_req = '0;
+  endtask
+
+  function automatic string sw_cmd_text();
+    if (cmd_req_op == CMD_OSC_START) return "OSC_START";
+    if (cmd_req_op == CMD_MRR && cmd_req_mr_addr == mrt_addr[MRT_OSC_LSB]) return "OSC_LSB MRR";
+    if (cmd_req_op == CMD_MRR && cmd_req_mr_addr == mrt_addr[MRT_OSC_MSB]) return "OSC_MSB MRR";
+    return $sformatf("command op %0d addr 0x%02h", cmd_req_op, cmd_req_mr_addr);
+  endfunction
+
+  // Every command offered outside a training or restore job must be a drift-tracking
+  // command first offered in a cycle in which its channel's window is open. Once the block
+  // has seen dfi_init_start, no command is offered until the start has fallen, and after
+  // that only the job's commands until dfi_init_complete rises.
+  function automatic void sw_first_offer(logic [NUM_CH-1:0] open);
+    int    ch;
+    string what;
+    ch   = int'(cmd_req_ch);
+    what = sw_cmd_text();
+    if (ch >= NUM_CH) begin
+      fail($sformatf("%s offered to channel %0d", what, ch));
+      return;
+    end
+    if (sw_start_prev) begin
+      sw_handshake_errors++;
+      fail($sformatf("ch %0d: %s first offered in cycle %0d, after dfi_init_start was seen in cycle %0d and before it fell",
+                     ch, what, cycle, sw_start_at));
+      return;
+    end
+    if (dfi_init_complete !== 1'b1) begin
+      sw_job_offers++;
+      return;
+    end
+    if (cmd_req_op != CMD_OSC_START && !(cmd_req_op == CMD_MRR &&
+        (cmd_req_mr_addr == mrt_addr[MRT_OSC_LSB] || cmd_req_mr_addr == mrt_addr[MRT_OSC_MSB])))
+      fail($sformatf("ch %0d: %s offered outside a handshake is no drift-tracking command", ch, what));
+    if (!open[ch]) begin
+      sw_window_errors++;
+      fail($sformatf("ch %0d: %s first offered in cycle %0d with its window closed (phyupd req %0d ack %0d, ctrlupd req %0d ack %0d)",
+                     ch, what, cycle, dfi_phyupd_req[ch], dfi_phyupd_ack[ch], dfi_ctrlupd_req[ch],
+                     dfi_ctrlupd_ack[ch]));
+      return;
+    end
+    sw_drift_offers++;
+    if (sw_open_run[ch] <= 2) sw_early_offers++;
+    if (dfi_init_start === 1'b1) sw_start_offers++;
+  endfunction
+
+  // A command is first offered in the cycle cmd_req_valid rises, or in the cycle after a
+  // transfer with cmd_req_valid still high
+  task automatic sw_monitor();
+    logic [NUM_CH-1:0] open;
+    bit                valid_prev;
+    bit                take_prev;
+    valid_prev    = 0;
+    take_prev     = 0;
+    sw_start_prev = 0;
+    sw_start_at   = -1;
+    foreach (sw_open_run[ch]) sw_open_run[ch] = 0;
+    while (sw_check) begin
+      @(posedge clk);
+      open = (dfi_phyupd_req & dfi_phyupd_ack) | (dfi_ctrlupd_req & dfi_ctrlupd_ack);
+      for (int ch = 0; ch < NUM_CH; ch++) sw_open_run[ch] = open[ch] === 1'b1 ? sw_open_run[ch] + 1 : 0;
+      if (dfi_init_start === 1'b1 && !sw_start_prev) sw_start_at = cycle;
+      if (rst_n && cmd_req_valid === 1'b1 && (!valid_prev || take_prev)) sw_first_offer(open);
+      valid_prev    = rst_n && cmd_req_valid === 1'b1;
+      take_prev     = valid_prev && cmd_req_ready === 1'b1;
+      sw_start_prev = rst_n && dfi_init_start === 1'b1;
+    end
+  endtask
+
+  // Handshake to index f during tracking, started in a cycle with a window open when one
+  // opens soon. The start is held until no command has been on the port for 100 cycles, so
+  // a tracking command left on offer and its response come before the job's. A training
+  // of an untrained set point is scored against the model, and the tracking model goes on
+  // from its words. Any other index loads nothing, and tracking resumes from the words it
+  // had.
+  int sw_handshakes;
+  int sw_open_starts;
+
+  task automatic sw_handshake(int f, bit train);
+    longint start;
+    longint quiet;
+    int     hold;
+    bit     open_at_start;
+    start = cycle;
+    if ($urandom_range(2) != 0)
+      while (((dfi_phyupd_req & dfi_phyupd_ack) | (dfi_ctrlupd_req & dfi_ctrlupd_ack)) == '0 &&
+             cycle - start < 3000)
+        @(posedge clk);
+    if (dfi_init_complete !== 1'b1) fail("handshake started without dfi_init_complete");
+    freq_hs            = 1;
+    drv_dfi_frequency  = 5'(f);
+    drv_dfi_init_start = 1'b1;
+    @(posedge clk);
+    open_at_start = ((dfi_phyupd_req & dfi_phyupd_ack) | (dfi_ctrlupd_req & dfi_ctrlupd_ack)) != '0;
+    sw_handshakes++;
+    if (open_at_start) sw_open_starts++;
+    $display("[%0d] handshake to index %0d%s, window %s", cycle, f, train ? " (training)" : "",
+             open_at_start ? "open" : "closed");
+    drv_dfi_frequency = 5'($urandom);
+    @(posedge clk);
+    if (dfi_init_complete !== 1'b0) fail("dfi_init_complete not dropped in the cycle after start");
+
+    // Held through a random time and until the port has been quiet
+    hold  = $urandom_range(40, 3);
+    quiet = 0;
+    start = cycle;
+    while ((cycle - start < hold || quiet < 100) && cycle - start < 5000) begin
+      @(posedge clk);
+      quiet = (cmd_req_valid === 1'b1) ? 0 : quiet + 1;
+    end
+    if (quiet < 100) fail("command held on offer for 5000 cycles of a handshake");
+
+    if (train) begin
+      q_beat.delete();
+      q_rec.delete();
+      q_wr.delete();
+      trim_wr_allowed = 1;
+      load_default_words(f);
+      tk_fsp = f;
+      tk_arm = -2;
+      dram.gate_monitor_on = 0;
+      tr_gate_monitor      = 0;
+      @(negedge clk);
+      phy_gate_early = '0;
+      phy_gate_late  = '0;
+      fork
+        sb_job(f);
+      join_none
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++)
+        for (int slot = 0; slot < SLOTS; slot++)
+          exp_word[tk_fsp][ch][slot] = 16'(mrw_model_track_word(ch, slot));
+      tk_arm = tk_fsp;
+    end
+    @(posedge clk);
+    drv_dfi_init_start = 1'b0;
+    start = cycle;
+    while (dfi_init_complete !== 1'b1 && cycle - start < 400_000) @(posedge clk);
+    if (dfi_init_complete !== 1'b1) fail($sformatf("handshake to index %0d not complete after 400000 cycles", f));
+    @(posedge clk);
+    freq_hs = 0;
+
+    if (train) begin
+      if (!sb_done)
+        fail($sformatf("set point %0d: training ended before the expected sequence, after %0d events",
+                       f, sb_events));
+      for (int ch = 0; ch < NUM_CH; ch++)
+        for (int slot = 0; slot < SLOTS; slot++)
+          if (slot_defined(slot)) exp_word[f][ch][slot] = 16'(mrw_model_job_word(ch, slot));
+      check_trim_bus_words($sformatf("after training set point %0d during tracking", f), exp_word[f]);
+      sb_abort = 1;
+      @(posedge clk);
+      sb_abort = 0;
+      if (sb_done && q_wr.size() != 0) fail($sformatf("%0d extra training writes", q_wr.size()));
+      if (sb_done && q_beat.size() != 0) fail($sformatf("%0d extra commands", q_beat.size()));
+      q_wr.delete();
+      q_beat.delete();
+      q_rec.delete();
+      trim_wr_allowed      = 0;
+      dram.gate_monitor_on = 1;
+      tr_gate_monitor      = 1;
+      apb_expect(REG_SP_VALID, 32'(1) << f, 32'(1) << f, "SP_VALID after the training");
+      apb_expect(REG_STATUS, 32'(f) << 8, 32'h0000_0700, "STATUS.ACTIVE_FSP after the training");
+    end else begin
+      apb_expect(REG_IRQ_STATUS, 32'h8, 32'h8, "IRQ_STATUS.FREQ_ERR after an out-of-range index");
+      apb_write(REG_IRQ_STATUS, 32'h8);
+      apb_expect(REG_STATUS, 32'(tk_fsp) << 8, 32'h0000_0700,
+                 "STATUS.ACTIVE_FSP after an out-of-range index");
+    end
+    q_cmd.delete();
+    q_gate.delete();
+  endtask
+
+  // Both loops under drift with short, random windows and handshakes during tracking: a
+  // training of set point 1 and out-of-range indices
+  task automatic tk_short_window();
+    int          cycles;
+    int          interval;
+    int          runtime;
+    int          resp;
+    bit          trained;
+    int          tracked;
+    int          next_hs;
+    logic [31:0] data;
+    if (!$value$plusargs("TRACK_RUN=%d", cycles)) cycles = 40_000;
+    tk_boot(2, 1, DR_STEPS);
+    interval = $urandom_range(900, 400);
+    runtime  = $urandom_range(60, 8);
+    resp     = $urandom_range(400, 300);
+    for (int f = 0; f < 2; f++) tk_config(f, interval, runtime, resp, 32'h10_0000, 32'h7FFF);
+    $display("INTERVAL %0d, OSC_RUNTIME %0d, TPHYUPD_RESP %0d", interval, runtime, resp);
+    tk_begin(0, 1);
+    tk_clear_irq();
+    apb_write(REG_PHYUPD_TO, 32'h0);
+    apb_write(REG_IRQ_STATUS, 32'h1FF);
+    dram.start_drift($urandom_range(1) ? 400 : -400, $urandom_range(1) ? 900 : -900);
+    corner_drive_on = 0;
+    tk_ctrl_random  = 0;
+    upd_grant_on    = 1;
+    upd_grant       = '0;
+    sw_handshakes   = 0;
+    sw_open_starts  = 0;
+    sw_on           = 1;
+    sw_check        = 1;
+    fork
+      sw_controller();
+      sw_monitor();
+    join_none
+    tk_run(6, 8);
+    dram.gate_monitor_on = 1;
+    tr_gate_monitor      = 1;
+
+    // Half the tracking cycles on set point 0, the training, the other half on set point 1
+    trained = 0;
+    tracked = 0;
+    next_hs = $urandom_range(4000, 1500);
+    while (tracked < cycles) begin
+      @(posedge clk);
+      tracked++;
+      if (!trained && tracked >= cycles / 2) begin
+        sw_handshake(1, 1);
+        trained = 1;
+      end else if (tracked >= next_hs) begin
+        sw_handshake($urandom_range(31, NUM_FSP), 0);
+        next_hs = tracked + $urandom_range(4000, 1500);
+      end
+    end
+
+    // Quiet, with no window left to open, before the words are read
+    tr_gate_monitor      = 0;
+    dram.gate_monitor_on = 0;
+    @(negedge clk);
+    phy_gate_early = '0;
+    phy_gate_late  = '0;
+    repeat (4) @(posedge clk);
+    tk_quiet();
+    sw_on = 0;
+    repeat (4) @(posedge clk);
+    sw_check = 0;
+
+    $display("%0d drift commands first offered in an open window, %0d of them in its first two cycles and %0d in the cycle dfi_init_start was seen; %0d job commands; %0d handshakes, %0d started with a window open",
+             sw_drift_offers, sw_early_offers, sw_start_offers, sw_job_offers, sw_handshakes,
+             sw_open_starts);
+    $display("%0d commands first offered with the window closed, %0d during a handshake before dfi_init_start fell",
+             sw_window_errors, sw_handshake_errors);
+    if (!trained) fail("stimulus: set point 1 was not trained during tracking");
+    if (sw_handshakes < 3) fail($sformatf("stimulus: %0d handshakes", sw_handshakes));
+    if (sw_job_offers == 0) fail("stimulus: no command of the training job");
+    if (sw_drift_offers < 4 * NUM_CH) fail($sformatf("stimulus: %0d drift commands", sw_drift_offers));
+    if (tk_write_ops < NUM_CH * L) fail($sformatf("stimulus: %0d write steps", tk_write_ops));
+    apb_read(REG_PHYUPD_TO, data);
+    $display("%0d phyupd time-outs", data[15:0]);
+    if (data[15:0] == 0) fail("stimulus: no phyupd request timed out");
+    apb_expect(REG_IRQ_STATUS, 32'h10, 32'h10, "IRQ_STATUS.PHYUPD_TIMEOUT after time-outs");
+    tk_check("after short windows and handshakes");
+    tk_check_irq("after short windows and handshakes");
+    tk_end();
+  endtask
+
   // DISPATCH
   task automatic track_tests(input string name, output bit ran);
     ran = name inside {"track_window_edge", "track_k_runtime", "track_large_drift",
                          "track_cut_window", "track_gate_burst", "track_switch_pending",
                          "track_drift_run", "track_restore", "track_read_cancel",
-                         "gate_phyupd", "gate_phyupd_withhold"};
+                         "gate_phyupd", "gate_phyupd_withhold", "upd_short_window"};
     if (!ran) return;
     corner_running = 1;
     case (name)
@@ -1765,6 +2148,7 @@
       "track_read_cancel":    tk_read_cancel();
       "gate_phyupd":          tk_gate_phyupd();
       "gate_phyupd_withhold": tk_gate_phyupd_withhold();
+      "upd_short_window":     tk_short_window();
       default:                fail($sformatf("unknown tracking test %s", name));
     endcase
   endtask

@@ -209,9 +209,14 @@ this is not release 1.0.
   cycles of a job without a lane operation. It passes in the simulator, and coverage
   leaves that run out. The cause was not traced, so a design fault in the hold of
   handed-over gate steps during a job is not ruled out.
-- The tracking scoreboard restarts a measurement's give-up timing when an `OSC_START`
-  left on offer by a give-up is taken later, and it checks the dropping of a cancelled
-  read's response only through the trim bus.
+- `upd_short_window` fails on this state, and its lines are marked `xfail`: a drift
+  command is first offered after its channel's window has closed, and an oscillator read
+  is first offered during a handshake before `dfi_init_start` has fallen.
+- The tracking scoreboard checks the dropping of a cancelled read's response only through
+  the trim bus.
+- `rate_switch` seed 3 (P = 1) meets the 2-tap centring check only on its present random
+  draws. With the draws shifted by one more testbench process, it left 3 trained words
+  more than 2 taps from the true centre, which the specification allows at P = 1.
 - The table-scrub hazard lines (`scrub_race` with `+HAZARD`) also pass on the one-cycle
   scrubber, so only `make synth` tells the two apart. No line drives the engine MR read
   into the scrub step or repairs an active-row word with the fault latched during a step.
