@@ -371,7 +371,8 @@ module mrw_dfi_chk
       cmd_req_valid && !cmd_held_q && !dfi_eng_hs_busy && dfi_init_complete |->
       dfi_drv_win_open[cmd_req_ch])
   else
-    $error("command of channel %0d first offered outside a handshake and its window", cmd_req_ch);
+    $error("command of channel %0d first offered outside a handshake and its window",
+           $sampled(cmd_req_ch));
 
   // Every time-out is reported once
   logic [NUM_CH-1:0] timeout_seen;
