@@ -60,6 +60,16 @@ shadow_to_bus         Distinct shadow values reach the right trim-bus outputs
                       through a bulk load.
 shadow_sweep          Every shadow word after the init sweep, undefined slots
                       included.
+shadow_oor_handshake  Six shadow writes during each handshake to an index of
+                      ``NUM_FSP`` or more, held with ``dfi_init_start`` high, for
+                      one index per set point its low three bits name (the active
+                      one twice) and one that names none: each write accepted and
+                      read back, the active bank and trim bus unchanged,
+                      ``FREQ_ERR`` set. Then writes to the set point of a restore
+                      in progress end with PSLVERR and the restore loads the old
+                      words, while a write to a third set point is stored. Every
+                      trained set point is then restored through the job
+                      scoreboard from the words written.
 phyupd_window         A phyupd window and a withheld acknowledge; an expected
                       failure until oscillator tracking raises requests.
 ===================== ============================================================
@@ -223,7 +233,8 @@ it was applied) and checks, in order per lane:
   pending in an open window;
 * ``dfi_phyupd_req`` low from the third cycle after the last write step, from
   the fifth after the second MRR beat of a rejected count, and within
-  ``48 * NUM_CH`` cycles when no step was computed;
+  ``48 * NUM_CH`` cycles when no step was computed, unless the request has
+  risen again since the read (a new measurement or a gate request);
 * the tracking commands of a channel in order, each first offered with its
   window open, the read at least ``OSC_RUNTIME`` after the start, and no
   command of another channel between the two MRRs. An MRR first offered
@@ -259,7 +270,9 @@ request is held.
 
 A gate step is taken as surely pending two cycles after the model makes it
 pending, and a write step once a step of its read was applied or
-``48 * NUM_CH`` cycles after the read. A window open for
+``48 * NUM_CH`` cycles after the read, until the request rises again. A new
+measurement drops the step in the cycle after its window is first seen open,
+which the scoreboard learns only from the start it offers later. A window open for
 ``64 + 2 * NUM_CH * L`` cycles with a surely pending step and no operation
 fails. At the end every lane's WR_DQ and GATE words on the trim bus, and
 the WR_DQ, GATE, WR_OFS, GATE_OFS and OSC_BASE words in the active window,
@@ -282,6 +295,15 @@ only in scored jobs, because the job scoreboard reports it.
 steps and votes against the model). The register model sees a ``CTRL``
 write up to a cycle away from the block, so the tests keep gate samples off
 around the enables.
+
+A request that timed out (high for ``max(TPHYUPD_RESP, 1)`` cycles with no
+acknowledge) is not raised again for its measurement, which goes on in
+ctrlupd windows, so a request dropped with steps pending is a failure only
+when it did not time out. The give-up count runs from the window in which
+the start was offered, also when the port takes the start later, and a start
+left on offer by a give-up and taken afterwards begins no measurement. A gate
+step applied in the cycle ``dfi_init_start`` is first seen still lands, so
+the model keeps its pending gate steps one cycle into the handshake.
 
 ===================== ============================================================
 Test                  What it shows
@@ -339,6 +361,19 @@ gate_phyupd_withhold  A gate step on one lane of every channel in the same
                       (those of the channels in one cycle included), the
                       interrupt is set and no trim moves. Once granted, every
                       step lands, the requests fall and the counter stays.
+upd_short_window      Both loops under drift with a controller that acknowledges
+                      a phyupd request one to five cycles after it rises for one
+                      to six cycles, again after a gap under the same request or
+                      not at all, so requests time out and channels give up, and
+                      raises ctrlupd requests of one to seven cycles at random.
+                      Handshakes start during tracking, in a cycle with a window
+                      open where one opens soon: out-of-range indices, and one
+                      training of set point 1 scored against the model, from
+                      which tracking goes on. A monitor checks every command at
+                      its first offer: outside a job a drift-tracking command
+                      whose channel's window is open in that cycle, and no
+                      command from the cycle after ``dfi_init_start`` is seen
+                      until it falls. Also at NUM_CH 4 and LANES_PER_CH 4.
 ===================== ============================================================
 
 After the closing pass gained the hand-over and gate steps their own
@@ -1052,6 +1087,19 @@ injections)                                              ``fifo_open_q``, ``afte
 ``gate_phyupd_withhold`` ffff5e9 (DR-33) 94abbd6 1, 2    fails, as ``gate_phyupd``
 ``gate_job_hold``        aaa4c2a (DR-37) 4a017d6 1, 2, 3 fails: gate step applied with a command on
                                                          offer or a response owed
+``shadow_oor_handshake`` c813e1a         918198c 1 to 5  fails: every shadow write to the set point
+                                                         that the index's low three bits name ends
+                                                         with PSLVERR and is not stored (30, 30, 30,
+                                                         18 and 54 writes, the first in cycles
+                                                         63690, 62449, 59702, 19745 and 59570)
+``upd_short_window``     b18640b         918198c 1 to 4  fails: 93, 67, 78 and 131 drift commands
+                                                         first offered with their window closed, the
+                                                         first in cycles 53244, 54304, 58649 and
+                                                         114072, and one or two oscillator reads per
+                                                         seed first offered two cycles after
+                                                         ``dfi_init_start`` was seen, before it fell
+                                                         (first in cycles 137427, 60586, 60496 and
+                                                         119377)
 ======================== =============== ======= ======= ============================================
 
 The gate runs also differ from the model in the commands of the closing pass,
@@ -1061,6 +1109,18 @@ which the same fix commit reordered. In the ``fault_filter_a`` and
 
 The same 23 list lines, the 22-injection lines included, passed in the
 simulator on the current RTL.
+
+The ``shadow_oor_handshake`` and ``upd_short_window`` lines ran on 918198c,
+the parent of both fixes, with the testbench of the commit that added each
+test, so no stand-in was needed, and all nine lines passed after the merge of
+their fix. On the parent the window assertion of the DFI checker fired with
+every closed-window offer of ``upd_short_window``, but not with the reads
+offered during a handshake, which its antecedent leaves out. The design
+note of the tracker names one case that no line reaches: a tracking command
+held back by the response filter (its channel stale or draining, which
+outside a handshake follows only a recovery command left on offer by its
+own time-out) reaches the port when the hold ends, whether its window is
+still open or not.
 
 Other checks
 ------------

@@ -209,9 +209,11 @@ this is not release 1.0.
   cycles of a job without a lane operation. It passes in the simulator, and coverage
   leaves that run out. The cause was not traced, so a design fault in the hold of
   handed-over gate steps during a job is not ruled out.
-- `upd_short_window` fails on this state, and its lines are marked `xfail`: a drift
-  command is first offered after its channel's window has closed, and an oscillator read
-  is first offered during a handshake before `dfi_init_start` has fallen.
+- No line holds a tracking command back in the response filter (its channel stale or
+  draining after a recovery command left on offer by its own time-out). The tracker's
+  design note says such a command reaches the port when the hold ends, open window or
+  not, against the specification's first-offer rule. The window assertion of the DFI
+  checker leaves out commands offered during a handshake, which only the testbench checks.
 - The tracking scoreboard checks the dropping of a cancelled read's response only through
   the trim bus.
 - `rate_switch` seed 3 (P = 1) meets the 2-tap centring check only on its present random
