@@ -209,9 +209,16 @@ this is not release 1.0.
   cycles of a job without a lane operation. It passes in the simulator, and coverage
   leaves that run out. The cause was not traced, so a design fault in the hold of
   handed-over gate steps during a job is not ruled out.
-- The tracking scoreboard restarts a measurement's give-up timing when an `OSC_START`
-  left on offer by a give-up is taken later, and it checks the dropping of a cancelled
-  read's response only through the trim bus.
+- No line holds a tracking command back in the response filter (its channel stale or
+  draining after a recovery command left on offer by its own time-out). The tracker's
+  design note says such a command reaches the port when the hold ends, open window or
+  not, against the specification's first-offer rule. The window assertion of the DFI
+  checker leaves out commands offered during a handshake, which only the testbench checks.
+- The tracking scoreboard checks the dropping of a cancelled read's response only through
+  the trim bus.
+- `rate_switch` seed 3 (P = 1) meets the 2-tap centring check only on its present random
+  draws. With the draws shifted by one more testbench process, it left 3 trained words
+  more than 2 taps from the true centre, which the specification allows at P = 1.
 - The table-scrub hazard lines (`scrub_race` with `+HAZARD`) also pass on the one-cycle
   scrubber, so only `make synth` tells the two apart. No line drives the engine MR read
   into the scrub step or repairs an active-row word with the fault latched during a step.
