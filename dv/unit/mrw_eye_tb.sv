@@ -161,6 +161,7 @@ module mrw_eye_tb;
   bit search_ok;  // the last search ended with done, as the model expected
   bit vref_ack_with_start;  // acknowledge the Vref point with the next search start
   bit verbose;
+  logic [15:0] reset_signature;  // eye signature just after the first reset
 
   // Vref grid and the channel behind it. A unit's eye is unit_width[u] taps wide at
   // its lane's optimum code and loses lane_slope taps per code away from it.
@@ -865,6 +866,14 @@ module mrw_eye_tb;
   // -------------------------------------------------------------------
   // CHECKS
   // -------------------------------------------------------------------
+  // A clear returns every register to its reset value, and the signature folds them all
+  task automatic check_reset_signature(string where);
+    if (eye_seq_signature !== reset_signature)
+      report_error($sformatf(
+                   "%s: signature 0x%04h, expected 0x%04h as after the first reset", where,
+                   eye_seq_signature, reset_signature));
+  endtask
+
   task automatic check_idle_outputs(string where);
     if ($isunknown(eye_seq_probe_valid) || $isunknown(eye_seq_done))
       report_error($sformatf("%s: probe_valid or done unknown", where));
@@ -1035,6 +1044,7 @@ module mrw_eye_tb;
       tick();
       check_idle_outputs(by_reset ? "after reset" : "after clear");
     end
+    check_reset_signature(by_reset ? "after reset" : "after clear");
   endtask
 
   // -------------------------------------------------------------------
@@ -1401,6 +1411,7 @@ module mrw_eye_tb;
       check_idle_outputs("after clear");
       check_vref_idle("after clear");
     end
+    check_reset_signature("after clear");
   endtask
 
   // One 2D grid driven through both units, then the final search with rescans at the chosen
@@ -1799,6 +1810,7 @@ module mrw_eye_tb;
       check_vref_idle("after reset");
       if ($isunknown(eye_seq_signature)) report_error("signature unknown after reset");
     end
+    reset_signature = eye_seq_signature;
 
     run_test();
     repeat (4) tick();
