@@ -276,7 +276,15 @@
     longint            limit;
     logic       [31:0] data;
     logic       [15:0] words[NUM_CH][SLOTS];
+    logic       [63:0] reset_sig_a;
+    logic       [63:0] reset_sig_b;
+    bit                sig_reported;
     cut_read = $test$plusargs("CUT_READ");
+
+    // Engine signatures of the reset state, taken before the boot releases the reset
+    if (rst_n !== 1'b0) fail("stimulus: reset released before the tracker abort test");
+    reset_sig_a = dut.u_lockstep.u_engine_a.eng_ls_signature;
+    reset_sig_b = dut.u_lockstep.u_engine_b.eng_ls_signature;
     cut_op   = cut_read ? CMD_MRR : CMD_OSC_START;
     dr_boot(1, 1, DR_STEPS);
     runtime = $urandom_range(1200, 400);
@@ -323,9 +331,19 @@
     corner_expect_safe("safe state in a measurement", fault_at, words);
     corner_expect_info("safe state in a measurement", int'(CAUSE_ACTIVE), 0, ch, slot);
 
-    // Under the fault: no request, no command beyond the one on offer, nothing counted
+    // Under the fault: no request, no command beyond the one on offer, nothing counted, and
+    // both engines held at their reset values
+    sig_reported = 0;
     repeat (2 * runtime) begin
       @(posedge clk);
+      if (cycle > fault_at + FX_LIMIT && !sig_reported &&
+          (dut.u_lockstep.u_engine_a.eng_ls_signature !== reset_sig_a ||
+           dut.u_lockstep.u_engine_b.eng_ls_signature !== reset_sig_b)) begin
+        fail($sformatf("engine signatures 0x%016h, 0x%016h with the fault latched, 0x%016h, 0x%016h in reset",
+                       dut.u_lockstep.u_engine_a.eng_ls_signature,
+                       dut.u_lockstep.u_engine_b.eng_ls_signature, reset_sig_a, reset_sig_b));
+        sig_reported = 1;
+      end
       if (cycle > fault_at + FX_LIMIT && dfi_phyupd_req !== '0) begin
         fail($sformatf("dfi_phyupd_req 0x%0h with the fault latched", dfi_phyupd_req));
         break;
