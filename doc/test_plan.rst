@@ -495,6 +495,12 @@ windows, windows straddling a UI boundary, noisy edges, twin windows for the
 tie rule, windows at the scan edges, clear and reset in mid search, and
 ``TAPS_PER_UI`` of 32, 64, 100 and 256.
 
+After every clear and every reset in mid search, ``eye_seq_signature`` must
+equal the value taken just after the first reset. A clear returns every
+register to its reset value (*Eye search*, section Ports) and the signature
+folds every register, so a register whose reset value differs from its
+cleared value shows there even when no probe or result depends on it.
+
 ``eye_band`` drives the fine scans below the failing coarse point. The first
 probe at a chosen position fails every vote, which puts a failing coarse
 point inside the jitter band below the chosen run and makes a write-leveling
@@ -838,7 +844,11 @@ earlier test let through. ``table_scrub`` runs from ``dv/tests/scrub.txt``
 and ``track_abort`` from ``dv/tests/track.txt``. Their expected
 values come from the rules of *Morwong-PHY interface specification*
 (Stores, Scrubbing, Safe state, Drift tracking) and, for the retraining and
-the write steps, from the reference model.
+the write steps, from the reference model. The signature check of
+``track_abort`` compares each engine with itself in reset, because the
+engines stop under the fault and start from reset at the clear (Safe state).
+The eye testbench's signature check after a clear (see Eye search unit)
+works the same way.
 
 ===================== ============================================================
 Test                  What it shows
@@ -861,12 +871,13 @@ table_scrub           Single-bit flips in MR and default-table entries outside
 track_abort           Safe state between a channel's OSC_START and its MRRs
                       (``+CUT_READ``: just after its first MRR), then a fault
                       clear and a retrain of the set point scored against the
-                      model, with ``TRACK_EN`` on throughout. Under the fault and
-                      until the retrain: no request, no command beyond the one on
-                      offer, no interrupt, no trim change. After the retrain,
-                      with the grant held back until the end-of-job checks:
-                      every channel's request two cycles after
-                      ``dfi_init_complete``, then OSC_START after its window
+                      model, with ``TRACK_EN`` on throughout. Under the fault:
+                      each engine's signature equal to its signature in reset.
+                      Under the fault and until the retrain: no request, no
+                      command beyond the one on offer, no interrupt, no trim
+                      change. After the retrain, with the grant held back until
+                      the end-of-job checks: every channel's request two cycles
+                      after ``dfi_init_complete``, then OSC_START after its window
                       opens, the two MRRs back to back at least ``OSC_RUNTIME``
                       later, the write steps against the model and the request
                       dropped by the third cycle after the last step.
