@@ -342,11 +342,23 @@ def main():
     if len(waived) > 2:
         print(f"mutants: {len(waived)} waivers, at most 2 are allowed")
         failed = True
+    setup_dir = os.path.join(ROOT, "dv", "mutants", "eqy")
+    if args.rev:
+        setup_dir = os.path.join(args.out, "revision", "dv", "mutants", "eqy")
     for row, result in zip(active, results):
         verdict = result["verdict"]
         if verdict == "killed":
             continue
         kind, reason = accepted.get(row["id"], ("", ""))
+        if verdict == "survived" and kind == "equivalent":
+            proved, message = prove_equivalent(row["id"], setup_dir, args.out, args.jobs,
+                                               max(args.timeout, 600))
+            if not proved:
+                print(f"mutants: {row['id']} survived, listed as equivalent, but {message}")
+                failed = True
+                continue
+            print(f"mutants: {row['id']} survived, equivalent, {message}: {reason}")
+            continue
         # An open row may also wait on a test that cannot pass before its feature lands.
         if (verdict == "survived" and kind) or (verdict == "no-baseline" and kind == "open"):
             print(f"mutants: {row['id']} {verdict}, {kind}: {reason}")
@@ -354,6 +366,38 @@ def main():
         print(f"mutants: {row['id']} {verdict} with no disposition")
         failed = True
     return 1 if failed else 0
+
+
+# EQUIVALENCE PROOFS
+# The eqy setup of a row, dv/mutants/eqy/<id>.eqy, reads the unmutated copy as
+# ../baseline and the mutant's copy as ../<id>, so it runs in <out>/eqy with the other
+# files of dv/mutants/eqy beside it. A missing tool or setup, an error, a time-out or a
+# partition left unproved leaves the row without its disposition.
+def prove_equivalent(row_id, setup_dir, out_dir, jobs, timeout):
+    """Whether the eqy setup of a row proves it, and a message."""
+    config = os.path.join(setup_dir, f"{row_id}.eqy")
+    if not os.path.isfile(config):
+        return False, f"{os.path.relpath(config, ROOT)} does not exist"
+    if shutil.which("eqy") is None:
+        return False, "eqy is not installed"
+    work = os.path.join(out_dir, "eqy")
+    os.makedirs(work, exist_ok=True)
+    for name in os.listdir(setup_dir):
+        shutil.copy(os.path.join(setup_dir, name), work)
+    log_path = os.path.join(work, f"{row_id}.log")
+    command = ["eqy", "-f", "-j", str(max(1, jobs)), "-d", row_id, f"{row_id}.eqy"]
+    try:
+        result = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                                timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return False, f"eqy ran past {timeout} s"
+    with open(log_path, "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    last = next((line.strip() for line in reversed(result.stdout.split("\n")) if line.strip()), "")
+    where = os.path.relpath(log_path, ROOT)
+    if result.returncode == 0 and os.path.isfile(os.path.join(work, row_id, "PASS")):
+        return True, f"proved by eqy ({where})"
+    return False, f"eqy did not prove it ({last}, see {where})"
 
 
 def load_dispositions(path):
