@@ -50,6 +50,34 @@ def find_line(lines, old, recorded):
     return min(hits, key=lambda index: (abs(index + 1 - recorded), index))
 
 
+# A row whose old text stands more than once in its file is applied where the recorded
+# line is nearest, so its line must be kept on the intended statement when lines move.
+def locate_rows(rows):
+    """Print where each row applies in the work tree; 1 when some old text is missing."""
+    missing = 0
+    for row in rows:
+        path = os.path.join(ROOT, row["file"])
+        lines = []
+        if os.path.isfile(path):
+            with open(path, encoding="utf-8") as handle:
+                lines = handle.read().split("\n")
+        index = find_line(lines, row["old"], int(row["line"]))
+        if index is None:
+            words = " ".join(row["old"].split())
+            near = [str(number + 1) for number, line in enumerate(lines)
+                    if " ".join(line.split()) == words]
+            note = f", the same words with other spacing at {', '.join(near)}" if near else ""
+            print(f"{row['id']:4} {row['file']}:{row['line']}  old text not found{note}")
+            missing += 1
+            continue
+        others = [str(number + 1) for number, line in enumerate(lines)
+                  if line.strip() == row["old"] and number != index]
+        moved = "" if index + 1 == int(row["line"]) else f" (recorded {row['line']})"
+        also = f", also at {', '.join(others)}" if others else ""
+        print(f"{row['id']:4} {row['file']}:{index + 1}{moved}{also}")
+    return 1 if missing else 0
+
+
 # testbench file lists and C files, replaced when a revision is exported
 SETUP = {"tb_dir": "dv", "c_list": "dv/model/model.f"}
 
@@ -243,6 +271,8 @@ def main():
     parser.add_argument("--mark", action="store_true",
                         help="write no-build and line-gone into the status column of the table")
     parser.add_argument("--dispositions", help="accepted survivors, none by default")
+    parser.add_argument("--locate", action="store_true",
+                        help="print the line each row's old text is taken from, and stop")
     parser.add_argument("--rev", default="",
                         help="take rtl/ and dv/ from this git revision instead of the work tree")
     args = parser.parse_args()
@@ -264,6 +294,8 @@ def main():
         return 2
     active = [row for row in rows if row["status"] == "active" and (not wanted or row["id"] in wanted)]
     retired = [row for row in rows if row["status"] != "active"]
+    if args.locate:
+        return locate_rows(active)
     if not active:
         print(f"error: no active row to run in {args.table}", file=sys.stderr)
         print("mutants: 0 killed, nothing run")
