@@ -1082,7 +1082,9 @@ Target                       What it runs
 ``make formal``              Lockstep, window, decode, delta and drift-step invariants
                              (see the formal note).
 ``make coverage``            Line and branch coverage of the RTL under Verilator.
-``make mutants``             The deliberate test bugs of ``dv/mutants/mutants.tsv``.
+``make mutants``             The deliberate test bugs of ``dv/mutants/mutants.tsv``,
+                             and the eqy proof of every survivor listed as
+                             equivalent in ``dv/mutants/dispositions.tsv``.
 ``make synth``               Synthesis and timing of the default build.
 ``make gatelevel``           Synthesis, then the gate-level tests below on its netlist.
 ============================ ==========================================================
