@@ -160,7 +160,7 @@ the CI-time row.
 | RTL line and branch coverage | 90% each, over every list | 97.89% of lines, 97.43% of branches over every list, macro-build lines included; 242 of 244 runs merged (the model self-test holds no point, `gate_job_hold` seed 2 fails under Verilator, see known issues); exclusions in `dv/coverage/exclusions` | `make coverage` (CI) |
 | Cover points of the test plan | every point hit or waived | 54 of 54 hit, none waived | `make coverage` (CI) |
 | Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, undefined values free), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` (CI) |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor | `make mutants` (CI) |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 35 of 36 killed, 1 proved equivalent by eqy (M44), none waived, no open survivor; the run took 21.9 minutes on commit `c423a5d`, not in the clean-clone CI run | `make mutants JOBS=2` |
 | Test suite | all pass | 402 runs (list lines and their Verilator runs): 402 passed, 0 failed, no expected failure | `make test` (CI) |
 | CI time, clean clone | half an hour (hard limit 120 minutes) | 35.5 minutes on six cores (`taskset -c 2-7`, 2026-12-21, commit `c46ca12`): lane `make all coverage` 2,131 s, lane `make formal mutants centering-ci` 620 s. The top-level Verilator model now builds in about 9 minutes on two cores, against about 35 minutes before. Two cores: not finished, near 115 minutes by its rate (see known issues) | `.ci/run` |
 
@@ -220,8 +220,19 @@ this is not release 1.0.
 - The lockstep proof's whole-state invariant has no simulation twin, and the pairing of
   flops relies on their instance names. The drift-step proof runs at one channel, so
   overlapped measurements are checked in simulation only.
-- Mutants M41 and M44 are waived (the most allowed), each with its reason in
-  `dv/mutants/dispositions.tsv`; no equivalence proof was run for either.
+- The equivalence proof of mutant M44 covers the DFI unit alone, with its job status
+  compared only in cycles of the job-end pulse. That `mrw_apb_regs` reads it only then,
+  and that `mrw_top` gives it no other load, was read from the RTL and not proved, so it
+  has to be read again whenever either file changes.
+- `dv/mutants/run.py` applies a row where its old text stands nearest the recorded line.
+  The statements of M05, M06, M08, M12, M27, M28, M41 and M43 stand twice in their files,
+  so a shift of a few lines can move a row onto the other statement (M41 onto its reset
+  branch once three lines are added above it), and an assignment realigned by the
+  formatter no longer matches at all. `python3 dv/mutants/run.py --locate` shows where
+  each row applies.
+- Row M22 now mutates the run length of the coarse scan, the only place its statement
+  stands in the eye units. The drawn line extended the run of a fine scan, which the eye
+  units no longer keep because they count edges.
 - The reference model does not model step-limit stops or safe-state aborts inside a
   training job, except in the closing pass and in a restore.
 - The device model keeps the gate window in taps at every data rate, where a real
