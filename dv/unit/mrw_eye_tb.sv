@@ -870,8 +870,11 @@ module mrw_eye_tb;
   task automatic check_reset_signature(string where);
     if (eye_seq_signature !== reset_signature)
       report_error($sformatf(
-                   "%s: signature 0x%04h, expected 0x%04h as after the first reset", where,
-                   eye_seq_signature, reset_signature));
+                   "%s: signature 0x%04h, expected 0x%04h as after the first reset",
+                   where,
+                   eye_seq_signature,
+                   reset_signature
+                   ));
   endtask
 
   task automatic check_idle_outputs(string where);
