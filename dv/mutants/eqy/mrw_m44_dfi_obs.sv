@@ -58,6 +58,7 @@ module mrw_m44_dfi_obs
     output logic        [    FSP_W-1:0] dfi_regs_active_fsp,
     output logic                        dfi_regs_hs_busy,
     output logic        [    FSP_W-1:0] dfi_regs_hs_fsp,
+    output logic                        dfi_regs_hs_fsp_valid,
     output logic                        dfi_regs_training,
     output logic                        dfi_regs_complete,
     output logic                        dfi_regs_job_end,
