@@ -34,19 +34,20 @@ module mrw_seq_osc_fix
   localparam int unsigned SPLIT_BITS = 8;  // quotient bits of a UI count below 256
   localparam int unsigned SPLIT_CNT_W = 4;
   localparam logic [LIN_W-1:0] LIN_TAPS = LIN_W'(TAPS_PER_UI);
-  localparam logic [MOVE_W-1:0] MOVE_RANGE = MOVE_W'(256 * TAPS_PER_UI);
+  localparam logic signed [MOVE_W-1:0] MOVE_TOP = MOVE_W'(256 * TAPS_PER_UI);
+  localparam logic signed [MOVE_W-1:0] MOVE_BOTTOM = -MOVE_TOP;
   localparam logic [9:0] TAPS_10 = 10'(TAPS_PER_UI);
   localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES_PER_CH - 1);
 
   typedef enum logic [2:0] {
     FIX_IDLE  = 3'd0,
     FIX_DIV   = 3'd1,  // both estimates
-    FIX_MOVE  = 3'd2,  // move of the lane, desired less its offset
-    FIX_SIGN  = 3'd3,  // magnitude and range of the move
-    FIX_SPLIT = 3'd4,  // magnitude into UI and taps, one UI bit a cycle
-    FIX_WORD  = 3'd5,  // write DQ words of the lane, one a cycle
-    FIX_OFS   = 3'd6,  // WR_OFS word of the lane cleared
-    FIX_DONE  = 3'd7
+    FIX_LANE  = 3'd2,  // WR_OFS word of the lane
+    FIX_MOVE  = 3'd3,  // move of the lane, desired less its offset
+    FIX_SIGN  = 3'd4,  // magnitude and range of the move
+    FIX_SPLIT = 3'd5,  // magnitude into UI and taps, one UI bit a cycle
+    FIX_WORD  = 3'd6,  // write DQ words of the lane, one a cycle
+    FIX_OFS   = 3'd7   // WR_OFS word of the lane cleared
   } fix_state_e;
 
   typedef struct packed {
@@ -55,8 +56,9 @@ module mrw_seq_osc_fix
     logic signed [DESIRED_W-1:0] desired;
     logic [LANE_W-1:0]           lane;
     logic [2:0]                  dq;          // word of the lane on the write port
+    trim_data_t                  offset;      // WR_OFS word of the lane
+    logic                        offset_set;  // and it is not 0
     logic signed [MOVE_W-1:0]    move;
-    logic                        offset_set;  // the lane's WR_OFS word is not 0
     logic                        negative;
     logic                        saturate;    // the move leaves the delay range for every word
     logic                        zero;
@@ -98,7 +100,6 @@ module mrw_seq_osc_fix
   logic est_less;
   logic signed [DESIRED_W-1:0] desired;
   trim_data_t lane_offset;
-  logic [MOVE_W-1:0] move_mag;
   logic lane_apply;  // the lane's words move
   logic lane_end;
   logic [LIN_W-1:0] trial_step;
@@ -199,7 +200,6 @@ module mrw_seq_osc_fix
     end
   end
 
-  assign move_mag = ctrl_q.move[MOVE_W-1] ? MOVE_W'(-ctrl_q.move) : MOVE_W'(ctrl_q.move);
   assign lane_apply = !ctrl_q.reject && !ctrl_q.zero;
 
   // one restoring step of the split by T
@@ -207,15 +207,16 @@ module mrw_seq_osc_fix
   assign trial = {1'b0, ctrl_q.remainder} - {1'b0, trial_step};
 
   // LANE PASS
-  // The move is registered before its magnitude is taken, so the subtraction
-  // never chains into the split or the word move.
+  // The offset, the move and its range are registered one after the other,
+  // so no carry chain follows the lane select or the subtraction in the same
+  // cycle.
   always_comb begin
     ctrl_d = ctrl_q;
     ctrl_d.done = 1'b0;
     lane_end = 1'b0;
 
     unique case (ctrl_q.state)
-      FIX_IDLE, FIX_DONE: begin
+      FIX_IDLE: begin
         if (seq_fix_start) begin
           ctrl_d.reject = reject_now;
           ctrl_d.state  = FIX_DIV;
@@ -226,21 +227,29 @@ module mrw_seq_osc_fix
         if (div_now_done && div_base_done) begin
           ctrl_d.desired = desired;
           ctrl_d.lane = '0;
-          ctrl_d.state = FIX_MOVE;
+          ctrl_d.state = FIX_LANE;
         end
       end
 
-      FIX_MOVE: begin
-        ctrl_d.move = MOVE_W'(ctrl_q.desired) - MOVE_W'($signed(lane_offset));
+      FIX_LANE: begin
+        ctrl_d.offset = lane_offset;
         ctrl_d.offset_set = (lane_offset != '0);
+        ctrl_d.state = FIX_MOVE;
+      end
+
+      FIX_MOVE: begin
+        ctrl_d.move  = MOVE_W'(ctrl_q.desired) - MOVE_W'($signed(ctrl_q.offset));
         ctrl_d.state = FIX_SIGN;
       end
 
+      // Below 256 UI the magnitude fits the low bits, whose negation needs no
+      // upper bit, and a saturating move makes the remainder a don't-care.
       FIX_SIGN: begin
         ctrl_d.negative = ctrl_q.move[MOVE_W-1];
         ctrl_d.zero = (ctrl_q.move == '0);
-        ctrl_d.saturate = (move_mag >= MOVE_RANGE);
-        ctrl_d.remainder = move_mag[LIN_W-1:0];
+        ctrl_d.saturate = (ctrl_q.move >= MOVE_TOP) || (ctrl_q.move <= MOVE_BOTTOM);
+        ctrl_d.remainder = ctrl_q.move[MOVE_W-1] ? LIN_W'(-ctrl_q.move[LIN_W-1:0]) :
+                                                   ctrl_q.move[LIN_W-1:0];
         ctrl_d.bit_index = SPLIT_CNT_W'(SPLIT_BITS - 1);
         ctrl_d.move_ui = '0;
         ctrl_d.state = FIX_SPLIT;
@@ -288,10 +297,10 @@ module mrw_seq_osc_fix
     if (lane_end) begin
       if (ctrl_q.lane == LAST_LANE) begin
         ctrl_d.done  = 1'b1;
-        ctrl_d.state = FIX_DONE;
+        ctrl_d.state = FIX_IDLE;
       end else begin
         ctrl_d.lane  = ctrl_q.lane + 1'b1;
-        ctrl_d.state = FIX_MOVE;
+        ctrl_d.state = FIX_LANE;
       end
     end
 

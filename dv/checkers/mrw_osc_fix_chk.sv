@@ -218,7 +218,7 @@ bind mrw_seq_osc_fix mrw_osc_fix_chk #(
     .gap_less        (gap_q.gap_less),
     .desired         (desired),
     .fix_clear       (seq_fix_clear || safe_eng_abort),
-    .fix_lane_start  (ctrl_q.state == FIX_MOVE),
+    .fix_lane_start  (ctrl_q.state == FIX_LANE),
     .fix_done        (ctrl_q.done),
     .fix_reject      (ctrl_q.reject),
     .fix_desired     (ctrl_q.desired),
