@@ -211,8 +211,8 @@ Instruction timing
   one word a cycle from ``d+2`` in ascending unit order, and the next decode
   follows the last write.
 * OP_FIX_START starts the correction in ``d``. Lane 0 starts in ``d+34``,
-  and each lane takes 10 cycles plus one per write, its writes reaching the
-  trim write port one a cycle from the lane's twelfth cycle. The next decode
+  and each lane takes 11 cycles plus one per write, its writes reaching the
+  trim write port one a cycle from the lane's 13th cycle. The next decode
   is two cycles after the last cycle of the last lane.
 * WAIT decodes in ``d`` and the next decode is in ``d+W+2``, with ``W`` the
   ``SETTLE`` or ``OSC_RUNTIME`` field. After a Vref MRW that gives ``SETTLE``
@@ -290,11 +290,12 @@ has read the channel's WR_DQ words into the unit words and each lane's WR_OFS
 word (``a[l]``) into the group words, with OP_TRD_VREF at offset 19. For
 each lane:
 
+* ``a[l]`` is selected and registered;
 * the move ``desired - a[l]`` is formed in 26 bits, which holds any
   ``desired`` less any 16-bit offset, and registered;
-* its sign, whether it is 0, its magnitude and whether that magnitude
-  reaches ``256 * T`` (every word saturates) are registered in the next
-  cycle;
+* its sign, whether it is 0, whether it reaches ``256 * T`` either way
+  (every word saturates) and its magnitude are registered. Below ``256 * T``
+  a negative move's magnitude is the negation of its low 17 bits alone;
 * the magnitude is split into whole UI and taps by eight restoring steps
   against ``T << k``, one a cycle, so no divide operator is needed;
 * when the count is not rejected and the move is not 0, the lane's eight
@@ -304,9 +305,10 @@ each lane:
 * when ``a[l]`` is not 0, the lane's WR_OFS word is written with 0, also
   after a rejected count.
 
-The move is registered before it is used because the subtraction in front
-of the split or the word move would add a carry chain to a block that is
-already short of time at the slow corner. The correction drives the trim-write request itself while the
+Each of these is registered before the next uses it because the block is
+already short of time at the slow corner. With the lane select in front of
+the subtraction in one cycle, ``make synth`` at seed 2 found that path 40 ps
+short. The correction drives the trim-write request itself while the
 sequencer waits in its correction state, so the closing pass needs no
 write-back walk.
 
