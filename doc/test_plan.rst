@@ -1072,6 +1072,15 @@ injections)                                              ``fifo_open_q``, ``afte
 ``gate_phyupd_withhold`` ffff5e9 (DR-33) 94abbd6 1, 2    fails, as ``gate_phyupd``
 ``gate_job_hold``        aaa4c2a (DR-37) 4a017d6 1, 2, 3 fails: gate step applied with a command on
                                                          offer or a response owed
+``restore_tracked``      c13afe3         918198c 1 to 5  fails: every lane left with WR_OFS 5 (6 at
+                                                         seed 3, whose lane steps made them 3 to 7),
+                                                         and at ``dfi_init_complete`` every write DQ
+                                                         word beyond the true centre by its lane's
+                                                         WR_OFS, which the restore kept, above 3
+                                                         taps for 722 to 1,033 cycles
+``track_restore``        c13afe3         918198c 1, 2    fails: the restore's first write DQ word
+                                                         moved by ``desired`` (0x043f against the
+                                                         model's 0x0518 at seed 1)
 ======================== =============== ======= ======= ============================================
 
 The gate runs also differ from the model in the commands of the closing pass,
@@ -1081,6 +1090,18 @@ which the same fix commit reordered. In the ``fault_filter_a`` and
 
 The same 23 list lines, the 22-injection lines included, passed in the
 simulator on the current RTL.
+
+``restore_tracked`` and ``track_restore`` check the closing-pass rule that
+takes each lane's WR_OFS off its correction. Both ran on the RTL of 918198c
+with the testbench and model of the commits that brought the rule to them, so
+no stand-in was needed. ``track_restore`` had passed there with the earlier
+model. On the fixed RTL, ``make test`` with their lines and the other lines
+that run a closing pass (``train_osc``, ``freq_change``, ``gate_train``,
+``train_time``, ``drift_residual``, ``rate_switch``, ``train_restore``,
+``restore_limit`` and ``model_selftest``, 46 lines and 50 runs with the
+Verilator ones) passed every run. Every ``restore_tracked`` line then had its
+write DQ words at the true centre at ``dfi_init_complete`` and within 1 tap
+over the whole run, after the training and after the restore.
 
 Other checks
 ------------
