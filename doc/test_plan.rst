@@ -239,8 +239,13 @@ samples are counted (the few cycles before the scoreboard hears of it are
 replayed from a history of the samples), every GATE word change of the
 channel on the trim bus is a gate step, and it must land without a window
 while the job runs (up to the third cycle after the job's last training
-write), in priority order, within ``64 + 2 * NUM_CH * L`` cycles of being
-surely pending. Each such step also moves the job model's GATE and
+write), in priority order. A surely pending step must land within
+``64 + 2 * NUM_CH * L`` cycles in which its channel's commands let it go,
+that is cycles ``a`` with no command of the channel on offer in ``a`` or
+``a + 1`` and no response owed in ``a - 1`` or ``a``. A cycle in which
+every pending step is held back this way neither counts nor restarts the
+count, and only a lane operation or the end of every pending step does.
+Each such step also moves the job model's GATE and
 GATE_OFS words, so the end-of-job checks and the tracking that follows
 start from them, and the votes of a handed-over channel go on through the
 end of the handshake.
@@ -485,6 +490,32 @@ not run. As a check of the new check we ran ``gate_job_hold`` seed 1 on a
 copy of the model whose hold ignores the offer in ``a + 1`` and the owed
 response in ``a - 1``. It failed on both oscillator reads, each step
 expected one cycle before the block applied it.
+
+``gate_job_hold`` seed 2 failed under Verilator, which draws other random
+values than the simulator (``cmd_req_ready`` 48% against 83%). A trace of
+that run showed two testbench faults and no design fault:
+
+* The step of channel 1 lane 1 became pending in cycle 62,015, while the
+  channel's OSC_LSB read was on offer (from cycle 62,014, taken in cycle
+  62,058). The last beat of the read's response came in cycle 62,087, and the block
+  applied the step in cycle 62,089, its first allowed cycle, which the
+  cycle-by-cycle check against the model confirmed. The tracking
+  scoreboard counted every cycle of the job towards its limit of
+  ``64 + 2 * NUM_CH * L`` cycles without a lane operation, held cycles
+  included, and failed after 72. It now counts only the cycles that the
+  hold lets go, as described above.
+* Verilator 5.052 shares the argument of ``gj_votes`` between the calls
+  that ``gj_hold`` forks for each channel once nested processes read it,
+  so both calls drove the samples of channel 1 and channel 0 had no step.
+  A copy of the argument made in the nested fork was shared in the same
+  way. ``gj_votes`` now waits for the OSC_START and then for the read in
+  its own process and forks none.
+
+As a check of the corrected count we ran ``gate_job_hold`` seed 1 in the
+simulator on a copy of the RTL whose tracker moves no gate while a
+handshake is in progress. The count failed 72 cycles after the first
+allowed cycle of the step of channel 0 lane 0, beside the cycle-by-cycle
+check.
 
 Eye search unit
 ---------------

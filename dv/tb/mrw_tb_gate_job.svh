@@ -236,6 +236,7 @@
   // Lane 0 of ch is brought to a vote of seven after its hand-over and to eight in the cycle
   // after its OSC_START is first offered. The last lane goes the other way on its OSC_LSB read.
   task automatic gj_votes(int ch);
+    longint at;
     gj_wait_handed(ch);
     corner_drive_on = 1;
     @(negedge clk);
@@ -244,24 +245,20 @@
     repeat (7) @(negedge clk);
     corner_gate_late[ch*L]        = 1'b0;
     corner_gate_early[ch*L+L-1]   = 1'b0;
-    fork
-      begin
-        longint at;
-        gj_wait_offer(ch, CMD_OSC_START, at);
-        gj_pulse(ch * L, 1);
-        $display("[%0d] ch %0d lane 0: eighth late sample, OSC_START offered from cycle %0d", cycle,
-                 ch, at);
-      end
-      begin
-        longint at;
-        if (L > 1) begin
-          gj_wait_offer(ch, CMD_MRR, at);
-          gj_pulse(ch * L + L - 1, 0);
-          $display("[%0d] ch %0d lane %0d: eighth early sample, OSC_LSB read offered from cycle %0d",
-                   cycle, ch, L - 1, at);
-        end
-      end
-    join
+
+    // The read is offered only after the OSC_START, so one process waits for both. Nested
+    // processes are avoided because the Verilator build shares this task's argument between
+    // the calls forked in gj_hold once such processes read it.
+    gj_wait_offer(ch, CMD_OSC_START, at);
+    gj_pulse(ch * L, 1);
+    $display("[%0d] ch %0d lane 0: eighth late sample, OSC_START offered from cycle %0d", cycle, ch,
+             at);
+    if (L > 1) begin
+      gj_wait_offer(ch, CMD_MRR, at);
+      gj_pulse(ch * L + L - 1, 0);
+      $display("[%0d] ch %0d lane %0d: eighth early sample, OSC_LSB read offered from cycle %0d",
+               cycle, ch, L - 1, at);
+    end
   endtask
 
   // Each OSC_START of the closing pass held on offer for hold cycles, then ready as before

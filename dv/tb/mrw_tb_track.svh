@@ -67,6 +67,8 @@
   logic [NUM_LANES-1:0] tk_early_hist [8];
   logic [NUM_LANES-1:0] tk_late_hist  [8];
   logic [NUM_CH-1:0]    tk_job_qual_hist [4];  // gate steps may land without a window
+  logic [NUM_CH-1:0]    tk_offer_hist    [4];  // a command of the channel on offer
+  logic [NUM_CH-1:0]    tk_owed_hist     [4];  // a response owed at the start of the cycle
 
   // Gate requests, per-cycle history as above
   logic [NUM_CH-1:0] tk_gate_on_hist  [4];
@@ -191,6 +193,13 @@
 
   function automatic void tk_job_end(longint at);
     tk_job_last = at;
+  endfunction
+
+  // Cycle a = cycle - 1 lets a gate step of ch go during the job: no command of ch on offer
+  // in a or a + 1 and no response owed in a - 1 or a
+  function automatic bit tk_job_quiet(int ch);
+    return !tk_offer_hist[1][ch] && !tk_offer_hist[0][ch] && !tk_owed_hist[2][ch] &&
+        !tk_owed_hist[1][ch];
   endfunction
 
   function automatic bit tk_job_running(longint at);
@@ -613,6 +622,8 @@
       tk_wr_run_hist[i]   = tk_wr_run_hist[i-1];
       tk_gate_run_hist[i] = tk_gate_run_hist[i-1];
       tk_job_qual_hist[i] = tk_job_qual_hist[i-1];
+      tk_offer_hist[i]    = tk_offer_hist[i-1];
+      tk_owed_hist[i]     = tk_owed_hist[i-1];
       tk_gate_on_hist[i]  = tk_gate_on_hist[i-1];
       tk_req_hist[i]      = tk_req_hist[i-1];
       tk_ack_hist[i]      = tk_ack_hist[i-1];
@@ -639,6 +650,10 @@
     tk_wr_run_hist[0]   = wr_run;
     tk_gate_run_hist[0] = gate_run;
     tk_job_qual_hist[0] = job_qual;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      tk_offer_hist[0][ch] = cmd_req_valid === 1'b1 && int'(cmd_req_ch) == ch;
+      tk_owed_hist[0][ch]  = tk_owed[ch].size() > 0 || tk_rsp_mid[ch];
+    end
     tk_gate_on_hist[0]  = gate_on;
     tk_req_hist[0]      = dfi_phyupd_req;
     tk_ack_hist[0]      = dfi_phyupd_ack;
@@ -728,16 +743,25 @@
         end
       if (bus_live || tk_handed_mask() != 0) tk_gate_requests();
 
-      // Every surely pending gate step of a handed-over channel lands while the job runs
-      if (!bus_live && job_qual != '0) begin
+      // Every surely pending gate step of a handed-over channel lands while the job runs.
+      // The last cycle is judged, because the hold needs the offers of the cycle after it.
+      // Cycles in which the hold keeps every pending step back are not counted, and they do
+      // not end the count either.
+      if (!bus_live && tk_job_qual_hist[1] != '0) begin
         bit waiting;
+        bit held;
         waiting = 0;
+        held    = 0;
         for (int ch = 0; ch < NUM_CH; ch++)
           for (int lane = 0; lane < L; lane++)
-            if (job_qual[ch] && tk_sure_pending(ch, lane, 1, cycle)) waiting = 1;
-        tk_job_wait = waiting ? tk_job_wait + 1 : 0;
+            if (tk_job_qual_hist[1][ch] && tk_sure_pending(ch, lane, 1, cycle - 1)) begin
+              if (tk_job_quiet(ch)) waiting = 1;
+              else held = 1;
+            end
+        if (waiting) tk_job_wait++;
+        else if (!held) tk_job_wait = 0;
         if (tk_job_wait == 64 + 2 * NUM_LANES)
-          fail("gate steps of handed-over channels pending for 64 cycles of the job without a lane operation");
+          fail("gate steps of handed-over channels pending for 64 cycles of the job in which their commands let them go, without a lane operation");
       end else begin
         tk_job_wait = 0;
       end
@@ -869,6 +893,8 @@
       tk_wr_run_hist[i]   = 0;
       tk_gate_run_hist[i] = 0;
       tk_job_qual_hist[i] = '0;
+      tk_offer_hist[i]    = '0;
+      tk_owed_hist[i]     = '0;
       tk_gate_on_hist[i]  = '0;
       tk_req_hist[i]      = '0;
       tk_ack_hist[i]      = '0;
