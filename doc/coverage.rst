@@ -218,8 +218,10 @@ The figures below come from the ``make coverage`` of a full ``.ci/run`` on a
 clean clone of commit ``c46ca12``, over every list, macro-build lines included.
 243 of its 244 runs passed under Verilator, and 242 were merged: the model
 self-test holds no point, and ``gate_job_hold`` seed 2, a line without
-``vlt``, failed under Verilator and is left out (see the README's known
-issues). It passes in the simulator.
+``vlt``, failed under Verilator and is left out. It passed in the
+simulator. The failure came from two testbench faults, corrected since (see
+the test plan, Gate steps during a job), and coverage has not been
+measured again.
 
 ==================== ======== ==========
 Unit                 Lines %  Branches %

@@ -157,7 +157,7 @@ the CI-time row.
 | Cells and area of the default build | | 119,888 cells (18,046 registers), 18,518.8 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
 | Layout of the units at 1.875 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | all eight unit builds met every check (engine, driver, register file, store with its two macros, DFI unit, response filter, recovery, safe state); closest setup 32.9 ps (register file, WC), smallest hold 0.6 ps (store, BC, by OpenSTA); see `doc/layout.rst` | `make -k pnr` |
 | Gate-level netlist from unknown values | one training against the model, every control output known after reset | `gate_train` (gate step of one set point, 19,810 cycles, against the model) and `reset_x` pass on the 119,888-cell netlist | `make gatelevel` |
-| RTL line and branch coverage | 90% each, over every list | 97.89% of lines, 97.43% of branches over every list, macro-build lines included; 242 of 244 runs merged (the model self-test holds no point, `gate_job_hold` seed 2 fails under Verilator, see known issues); exclusions in `dv/coverage/exclusions` | `make coverage` (CI) |
+| RTL line and branch coverage | 90% each, over every list | 97.89% of lines, 97.43% of branches over every list, macro-build lines included; 242 of 244 runs merged (the model self-test holds no point, and `gate_job_hold` seed 2 failed under Verilator through testbench faults corrected since, see the test plan, Gate steps during a job); exclusions in `dv/coverage/exclusions` | `make coverage` (CI) |
 | Cover points of the test plan | every point hit or waived | 54 of 54 hit, none waived | `make coverage` (CI) |
 | Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, undefined values free), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` (CI) |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 28 of 30 killed, 2 waived (M41, M44), no open survivor | `make mutants` (CI) |
@@ -204,11 +204,6 @@ this is not release 1.0.
 - The shadow check of `restore_limit` allows either value for a word written within 16
   cycles of the reported channel's default load, and no line reaches that case. No line
   stops a restore with `GATE_TRACK_EN` set.
-- `gate_job_hold` seed 2 fails under Verilator, where the random draws differ from the
-  simulator's: the testbench reports gate steps of handed-over channels pending for 64
-  cycles of a job without a lane operation. It passes in the simulator, and coverage
-  leaves that run out. The cause was not traced, so a design fault in the hold of
-  handed-over gate steps during a job is not ruled out.
 - The tracking scoreboard restarts a measurement's give-up timing when an `OSC_START`
   left on offer by a give-up is taken later, and it checks the dropping of a cancelled
   read's response only through the trim bus.
