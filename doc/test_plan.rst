@@ -1113,7 +1113,12 @@ simulator on the current RTL.
 The ``shadow_oor_handshake`` and ``upd_short_window`` lines ran on 918198c,
 the parent of both fixes, with the testbench of the commit that added each
 test, so no stand-in was needed, and all nine lines passed after the merge of
-their fix. On the parent the window assertion of the DFI checker fired with
+their fix. Seed 1 of each also passed under Verilator on the fixed RTL; the
+other lines were not run there. With the tracking scoreboard's changes for
+these tests, the tracking, drift and gate-job lists, ``drift_residual`` and
+``drift_follow`` seeds 1 and 2, ``rate_switch`` seeds 1 and 3,
+``shadow_to_bus``, ``freq_change``, ``dfi_start_hold`` and ``phyupd_window``
+seed 1 passed in the simulator (62 runs). On the parent the window assertion of the DFI checker fired with
 every closed-window offer of ``upd_short_window``, but not with the reads
 offered during a handshake, which its antecedent leaves out. The design
 note of the tracker names one case that no line reaches: a tracking command
