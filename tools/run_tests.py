@@ -26,11 +26,14 @@ class TestLine:
     tb: str
     seed: int
     xfail: bool = False
+    xfail_vlt: bool = False
     vlt: bool = False
     randinit: bool = False
     macros: bool = False
     plusargs: list = field(default_factory=list)
     params: list = field(default_factory=list)
+    path: str = ""
+    reason: str = ""  # comment block directly above the line
 
 
 @dataclass
@@ -56,10 +59,16 @@ def parse_list(path, seen=None):
     tests = []
     if seen is None:
         seen = set()
+    comment = []
     with open(path, encoding="utf-8") as handle:
         for line_no, raw in enumerate(handle, start=1):
             text = raw.strip()
-            if not text or text.startswith("#"):
+            if text.startswith("#"):
+                comment.append(text.lstrip("#").strip())
+                continue
+            above = " ".join(word for word in comment if word)
+            comment = []
+            if not text:
                 continue
             words = text.split()
             where = f"{path}:{line_no}"
@@ -80,12 +89,14 @@ def parse_list(path, seen=None):
                 raise ListError(f"{where}: bad testbench top '{tb}'")
             if not re.fullmatch(r"[0-9]+", seed_text):
                 raise ListError(f"{where}: seed '{seed_text}' is not a decimal number")
-            test = TestLine(line_no, name, tb, int(seed_text))
+            test = TestLine(line_no, name, tb, int(seed_text), path=path, reason=above)
             if test.seed > SEED_MAX:
                 raise ListError(f"{where}: seed {test.seed} is above {SEED_MAX}")
             for flag in words[3:]:
                 if flag == "xfail":
                     test.xfail = True
+                elif flag == "xfail-vlt":
+                    test.xfail_vlt = True
                 elif flag == "vlt":
                     test.vlt = True
                 elif flag == "randinit":
@@ -98,6 +109,12 @@ def parse_list(path, seen=None):
                     test.params.append(PARAM_RE.match(flag).group(1))
                 else:
                     raise ListError(f"{where}: unknown flag '{flag}'")
+            # An expected failure under Verilator alone carries its reason in the comment
+            # directly above the line, so that the summaries can print it
+            if test.xfail_vlt and test.xfail:
+                raise ListError(f"{where}: xfail already covers the Verilator run, drop xfail-vlt")
+            if test.xfail_vlt and not test.reason:
+                raise ListError(f"{where}: an xfail-vlt line needs its reason in a comment directly above it")
             # Verilator takes seed 0 as a request for a fresh random seed
             if test.vlt and test.seed == 0:
                 raise ListError(f"{where}: a vlt line needs a seed above 0 to be repeatable")
@@ -267,6 +284,11 @@ class LongestFirst:
             raise self.errors[0]
 
 
+def expected_failure(test, verilator):
+    """A line flagged xfail, or xfail-vlt for a run under Verilator, is known to fail."""
+    return test.xfail or (verilator and test.xfail_vlt)
+
+
 def judge(run, rc):
     if rc is None:
         run.status, run.reason = "FAIL", "wall-clock limit reached"
@@ -283,7 +305,7 @@ def judge(run, rc):
         ok, reason = False, "no TEST PASSED line"
     else:
         ok, reason = True, ""
-    if run.test.xfail:
+    if expected_failure(run.test, run.verilator):
         run.status = "XPASS" if ok else "XFAIL"
     else:
         run.status = "PASS" if ok else "FAIL"
@@ -415,6 +437,8 @@ def main():
     for run in runs:
         note = f" ({run.reason})" if run.reason and run.status in ("FAIL", "XFAIL") else ""
         print(f"{run.status:5} {run.label} seed {run.test.seed}  {run.log}{note}")
+        if run.status in ("XFAIL", "XPASS"):
+            print(f"      expected to fail ({run.test.path}:{run.test.line_no}): {run.test.reason or 'no reason given'}")
         if run.status in ("PASS", "XPASS"):
             passed += 1
         elif run.status == "XFAIL":
