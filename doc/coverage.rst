@@ -38,12 +38,28 @@ Line points in the testbench and checkers are switched off by a
 configuration file (``dv/coverage/verilator.vlt``), because only the RTL is
 measured and the top-level model is large.
 
-A run counts only when it passes by the rule of ``make test``. A failing
-``vlt`` line fails the target, because the data set would be incomplete. A
-line without ``vlt`` that fails under Verilator is reported as ``SKIP`` and
-left out. The data files are merged with ``verilator_coverage`` after the
-instance path is stripped from every line and branch point, so the eye search
-unit testbench and the top level add up on the same source lines.
+Every run must pass by the rule of ``make test``, whether its line has
+``vlt`` or not, and a run that fails or reaches the wall-clock limit fails
+the target. The only exception is a line known to fail, flagged ``xfail``,
+or ``xfail-vlt`` when it fails under Verilator alone. Its reason is written
+in the comment lines directly above it in the list, which the list parser
+requires for ``xfail-vlt``. Such a run is reported as ``XFAIL`` with that
+reason, in the output and in ``summary.txt``, is left out of the merge, and
+stands in the README's known issues. The figures are still worked out, over
+the runs that passed, so that one failing run does not hide them. The data
+files are merged with ``verilator_coverage`` after the instance path is
+stripped from every line and branch point, so the eye search unit testbench
+and the top level add up on the same source lines.
+
+We checked the rule on the default ``mrw_tb`` model with two temporary
+lists, each of ``reg_access`` seed 1 and ``reg_access`` seed 2 with
+``+MAX_CYCLES=2000``, whose watchdog stops it, and with the figure and
+cover-point bars lowered for the small data set. Without a flag the second
+run failed the target. With ``xfail-vlt`` and a comment above it, it was
+reported as ``XFAIL`` with that comment and the target passed. A list of
+``reg_access`` seed 1 and ``gate_job_hold`` seed 2 failed the target on the
+second run, whose testbench reported at cycle 61,956 gate steps of
+handed-over channels pending for 64 cycles of the job.
 
 Runs start longest first, by the times of the last run in the same output
 folder (``run_times.txt``), and a run with no recorded time starts before
@@ -88,8 +104,9 @@ File                Contents
 Note that an annotated file starts with one header line, so its line numbers
 are one above those of the source.
 
-The target fails when the line or branch total is below 90%, when a cover
-point has no hit and no waiver, when an exclusion or a waiver matches no
+The target fails when a run fails that is not flagged as an expected
+failure, when the line or branch total is below 90%, when a cover point has
+no hit and no waiver, when an exclusion or a waiver matches no
 point, when a waived point was hit, when a file of ``rtl/mrw.f`` was read by
 no model, or when a figure or record cannot be parsed. A file that a model
 read but that produced no point (``mrw_train_engine``) is listed as such.
@@ -218,8 +235,10 @@ The figures below come from the ``make coverage`` of a full ``.ci/run`` on a
 clean clone of commit ``c46ca12``, over every list, macro-build lines included.
 243 of its 244 runs passed under Verilator, and 242 were merged: the model
 self-test holds no point, and ``gate_job_hold`` seed 2, a line without
-``vlt``, failed under Verilator and is left out (see the README's known
-issues). It passes in the simulator.
+``vlt``, failed under Verilator and was left out (see the README's known
+issues). It passes in the simulator. That run was judged by the earlier
+rule, which passed the target with such a failure. Under the rule above it
+fails the target, because the line is not flagged.
 
 ==================== ======== ==========
 Unit                 Lines %  Branches %
@@ -302,6 +321,9 @@ Line numbers below are source line numbers, as in ``uncovered.txt``.
 Known issues
 ------------
 
+* ``gate_job_hold`` seed 2 fails under Verilator. It is not flagged
+  ``xfail-vlt``, because its cause has not been traced, so ``make coverage``
+  fails. No full ``make coverage`` has been run under the current rule.
 * The seven macro-build lines and ``train_stall`` seed 16 failed under
   Verilator in the run of the Results and are left out of its figures. Under
   Verilator the error branches of the old shadow backdoor, which waited on

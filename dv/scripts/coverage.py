@@ -307,7 +307,7 @@ def main():
         earlier = reused(test, key)
         if earlier:
             log, data = earlier
-            return test, label, True, log + " (make test run)", data
+            return test, label, True, log + " (make test run)", data, False
         log = os.path.join(out, "runs", label + ".log")
         data = os.path.join(out, "runs", label + ".dat")
         if os.path.exists(data):
@@ -321,7 +321,7 @@ def main():
                                  log, False, args.timeout)
         with lock:
             recorded[(label, str(test.seed))] = time.monotonic() - start
-        return test, label, passed(log, rc) and os.path.isfile(data), log, data
+        return test, label, passed(log, rc) and os.path.isfile(data), log, data, rc is None
 
     build_ok = {}
     results = []
@@ -361,28 +361,33 @@ def main():
 
     # A testbench that instantiates no RTL (the model self-test) writes a data file without
     # points, so such a run counts by its pass rule only and is left out of the merge.
+    # Every run must pass, vlt or not. A line flagged xfail, or xfail-vlt for a failure
+    # under Verilator alone, is reported with the reason written above it and left out.
     merged_inputs = []
-    missing = 0
-    for test, label, ok, log, data in results:
+    failed_runs = []
+    expected = []
+    for test, label, ok, log, data, timed_out in results:
+        # A run stopped at the wall-clock limit fails, expected failure or not
+        known = run_tests.expected_failure(test, True) and not timed_out
         if ok and not has_points(data):
-            status = "PASS"
+            status = "XPASS" if known else "PASS"
             print(f"note: {label} holds no coverage point and is left out of the merge")
         elif ok:
-            status = "PASS"
+            status = "XPASS" if known else "PASS"
             merged_inputs.append(data)
-        elif test.xfail:
+        elif known:
             status = "XFAIL"
-        elif test.vlt:
-            status = "FAIL"
-            missing += 1
         else:
-            status = "SKIP"
+            status = "FAIL"
+            failed_runs.append(label + (" (wall-clock limit reached)" if timed_out else ""))
         print(f"{status:5} {label}  {log}")
-    print(f"coverage: {len(merged_inputs)} of {len(results)} runs merged; FAIL is a vlt line that failed, "
-          "SKIP a line without vlt that failed under Verilator and is left out")
-    if missing:
-        print(f"coverage: error: {missing} vlt runs failed, the data set is incomplete", file=sys.stderr)
-        return 1
+        if known:
+            flag = "xfail" if test.xfail else "xfail-vlt"
+            expected.append(f"expected failure ({flag}, {test.path}:{test.line_no}): {label} {status}, "
+                            f"{test.reason or 'no reason given'}")
+            print(f"      {expected[-1]}")
+    print(f"coverage: {len(merged_inputs)} of {len(results)} runs merged, {len(failed_runs)} failed, "
+          f"{len(expected)} flagged as expected failures")
 
     # MERGE AND ANNOTATE
     try:
@@ -490,6 +495,11 @@ def main():
     unused = [entry for entry in exclusions if not entry["used"]]
     for entry in unused:
         report.append(f"error: exclusion {entry['where']} matches no coverage point")
+    report.append("")
+    report.append(f"runs: {len(merged_inputs)} of {len(results)} merged, {len(failed_runs)} failed, "
+                  f"{len(expected)} flagged as expected failures")
+    report += [f"failed under Verilator: {label}" for label in failed_runs]
+    report += expected
     report.append(f"annotated sources in {os.path.join(args.out, 'annotated')}, "
                   f"uncovered points in {os.path.join(args.out, 'uncovered.txt')}")
 
@@ -500,6 +510,9 @@ def main():
     print("\n".join(report))
 
     failures = []
+    if failed_runs:
+        failures.append(f"{len(failed_runs)} runs failed under Verilator and are not merged, "
+                        "so the figures above leave them out")
     if line_total is None or branch_total is None:
         failures.append("no line or branch point of the RTL was found in the merged data")
     else:
