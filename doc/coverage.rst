@@ -200,7 +200,7 @@ Measured                                          Figure                        
                                                   160 s alone
 ``mrw_eye_tb`` model, one search loop             169 s wall, 71 s processor,        ``vlt-build``, ``VLT_BUILD_JOBS=2``
                                                   largest file 24 MB
-``train_time`` seed 1, Verilator                  59 s processor, 267,618 cycles;    ``vlt-run``
+``train_time`` seed 1 (P = 1), Verilator          59 s processor, 267,618 cycles;    ``vlt-run``
                                                   54 s with the scheduler at ``-O2``
 13 ``vlt`` lines of ``mrw_tb``, Verilator         1.4 to 24 s processor each, 4,700  ``vlt-run``
                                                   to 5,100 cycles a second
@@ -221,8 +221,9 @@ profile of ``train_time`` is spread over the design's combinational functions,
 which Verilator evaluates in the active region after every wake-up of a
 testbench process as well as after the clock edge. Note that the two
 simulators draw different channels from the same seed, so the cycle counts of
-a line differ between them (``train_time`` seed 1 trains for 215,113 DFI
-cycles in the simulator and 266,537 under Verilator).
+a line differ between them (``train_time`` seed 1 at P = 1, its settings
+before it took the slowest of the specification's table, trained for 215,113
+DFI cycles in the simulator and 266,537 under Verilator).
 
 The models are built with coverage on because one build then serves both
 targets. The cost of the coverage counters to the run time was not measured

@@ -573,7 +573,12 @@ drift_follow          Tracking alone: the same drift started when training ends,
                       200,000 cycles, at the same builds.
 train_time            Initial training of one set point in the default build
                       within 600,000 DFI cycles, counted from the rise of
-                      ``dfi_init_start`` to the rise of ``dfi_init_complete``.
+                      ``dfi_init_start`` to the rise of ``dfi_init_complete``,
+                      at the slowest settings of the specification's table
+                      (P 7, ``COARSE_STEP`` 8, ``MIN_RUN`` 4) with every step.
+                      ``SETTLE`` and the device model are drawn as in
+                      ``train_full``. The second line holds ``cmd_req_ready``
+                      at 40%, the bottom of that draw.
 ===================== ============================================================
 
 The centring statistic runs under ``make centering``: 200 seeded channels
@@ -598,8 +603,14 @@ either side, missed channel seed 100009 in the same way and hit 100041; we
 did not trace why the two channels changed places. Worst errors of the
 other channels were 2 taps on 45 channels, 1 tap or less on the rest. The
 100 runs took 190,637 to 422,878 DFI cycles per training (median 292,150)
-against the limit of 600,000, and ``train_time`` (``make test``) measured
-215,113 cycles for seed 1.
+against the limit of 600,000. ``train_time`` (``make test``) measured 379,608
+DFI cycles at seed 1 (``SETTLE`` 15, ``cmd_req_ready`` 91%) and 435,306 at
+seed 2 (``SETTLE`` 11, ``cmd_req_ready`` 40%), both with P 7, ``COARSE_STEP``
+8 and ``MIN_RUN`` 4. Seed 1 with ``cmd_req_ready`` held at 40% took 460,379.
+Before, the line ran at the testbench's draw for seed 1, which is P 1, and
+measured 215,113. Training at P 1 is still checked against the model by
+``train_full`` seed 2, but its time is no longer measured, since P 1 takes
+no vote and is outside the table.
 
 ``drift_residual`` meets its target of 3 taps in three of the four builds
 and misses it for write DQ at TAPS_PER_UI 256 and 4266 MT/s, whose line

@@ -368,18 +368,22 @@ A coarse probe costs one write, ``SETTLE`` cycles, P commands, the response
 delay and the few cycles the eye search takes to offer the next probe. A
 fine probe of the bit steps adds one write per unit. The target is 600,000
 DFI cycles for the training of one set point in the default build.
-``make test`` with the ``train_time`` line of the training list measures it
-against the device model.
+``make test`` with the ``train_time`` lines of the training list measures it
+against the device model, at the slowest scan settings of the specification's
+table for the default build.
 
 ========================================== ============================ ================
 Training list line                         Setting                      DFI cycles
 ========================================== ============================ ================
-``train_time mrw_tb 1``                    every step, P = 1            214,844
+``train_time mrw_tb 1``                    every step, P = 7, S = 8,    379,608
+                                           F = 4
+``train_time mrw_tb 2``                    as above, ready 40%          435,306
 ``train_full mrw_tb 3 +PASSES=3``          every step, P = 3, S = 8     278,903
 ``train_full mrw_tb 6`` (4 channels x 4)   every step                   694,536
 ========================================== ============================ ================
 
 The figures are from ``dfi_init_start`` to ``dfi_init_complete``, closing
-pass included, with ``cmd_req_ready`` high 60% of the cycles. The two
-``train_full`` figures were measured before the closing pass measured the
-oscillators of all channels together, and have not been measured since.
+pass included, with ``cmd_req_ready`` high 60% of the cycles, except the
+``train_time`` lines at 91% and 40%. The two ``train_full`` figures were
+measured before the closing pass measured the oscillators of all channels
+together, and have not been measured since.
