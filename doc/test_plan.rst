@@ -612,31 +612,31 @@ measured 215,113. Training at P 1 is still checked against the model by
 ``train_full`` seed 2, but its time is no longer measured, since P 1 takes
 no vote and is outside the table.
 
-``drift_residual`` meets its target of 3 taps in three of the four builds
-and misses it for write DQ at TAPS_PER_UI 256 and 4266 MT/s, whose line
-stays in the list as a known failure. The figures of ``make test`` (list
-``dv/tests/train.txt``, seeds 1, 2, 3 and 5, with the closing pass handing
-each re-centred channel to gate tracking and correcting every channel's
-write DQ from one overlapped oscillator run) are below, in taps, as the worst
-over the run, at ``dfi_init_complete`` and, after the second slash, over the
-second half of the run.
+``drift_residual`` meets its target of 3 taps in all four builds of the
+training list. The figures of ``make test`` (list ``dv/tests/train.txt``,
+seeds 1, 2, 3 and 5, one run each) are below, in taps, as the worst over the
+run, at ``dfi_init_complete`` and, after the second slash, over the second
+half of the run.
 
 ========================== ================= ================= ====== ==========
 Build                      Write DQ          Gate              Result Job steps
 ========================== ================= ================= ====== ==========
-default                    3.0 / 2.0 / 3.0   2.5 / 1.5 / 2.5   met    1
-NUM_CH 4                   3.0 / 2.0 / 3.0   2.5 / 1.5 / 2.5   met    8
-TAPS_PER_UI 256, 4266 MT/s 5.0 / 4.0 / 5.0   2.5 / 1.5 / 2.5   missed 9
-TAPS_PER_UI 256, 533 MT/s  1.0 / 0.0 / 1.0   2.5 / 1.5 / 2.5   met    9
+default                    2.0 / 1.0 / 2.0   2.5 / 1.0 / 2.5   met    0
+NUM_CH 4                   2.0 / 1.0 / 2.0   2.5 / 1.5 / 2.5   met    9
+TAPS_PER_UI 256, 4266 MT/s 2.0 / 1.0 / 2.0   2.5 / 1.5 / 2.5   met    12
+TAPS_PER_UI 256, 533 MT/s  1.0 / 0.0 / 1.0   2.5 / 1.5 / 2.5   met    12
 ========================== ================= ================= ====== ==========
 
 The last column counts the gate steps that landed during the job on
 channels already handed to gate tracking, each checked against the model.
-The worst figures now fall in the run, not at ``dfi_init_complete``. The
-write DQ miss at TAPS_PER_UI 256 and 4266 MT/s is the write eye search's
-own: oscillator tracking follows only changes of the delay, so the 3 to 4
-taps that training leaves stay through the run. The trainings took 241,063,
-650,504, 776,045 and 329,524 DFI cycles.
+The trainings took 278,664, 848,523, 1,066,933 and 443,231 DFI cycles. Each
+build is one seed, so these figures do not bound the residual. At
+TAPS_PER_UI 256 the seeded runs of ``make drift-residual`` below miss the
+target.
+
+Before the eye search counted its edges over the fine scans, the line at
+TAPS_PER_UI 256 and 4266 MT/s missed for write DQ (5.0 / 4.0 / 5.0) and was
+an expected failure.
 
 With the earlier closing pass, which re-centred the gate and corrected the
 write DQ words one channel after another, the same lines missed the target
