@@ -60,6 +60,16 @@ shadow_to_bus         Distinct shadow values reach the right trim-bus outputs
                       through a bulk load.
 shadow_sweep          Every shadow word after the init sweep, undefined slots
                       included.
+shadow_oor_handshake  Six shadow writes during each handshake to an index of
+                      ``NUM_FSP`` or more, held with ``dfi_init_start`` high, for
+                      one index per set point its low three bits name (the active
+                      one twice) and one that names none: each write accepted and
+                      read back, the active bank and trim bus unchanged,
+                      ``FREQ_ERR`` set. Then writes to the set point of a restore
+                      in progress end with PSLVERR and the restore loads the old
+                      words, while a write to a third set point is stored. Every
+                      trained set point is then restored through the job
+                      scoreboard from the words written.
 phyupd_window         A phyupd window and a withheld acknowledge; an expected
                       failure until oscillator tracking raises requests.
 ===================== ============================================================
@@ -223,7 +233,8 @@ it was applied) and checks, in order per lane:
   pending in an open window;
 * ``dfi_phyupd_req`` low from the third cycle after the last write step, from
   the fifth after the second MRR beat of a rejected count, and within
-  ``48 * NUM_CH`` cycles when no step was computed;
+  ``48 * NUM_CH`` cycles when no step was computed, unless the request has
+  risen again since the read (a new measurement or a gate request);
 * the tracking commands of a channel in order, each first offered with its
   window open, the read at least ``OSC_RUNTIME`` after the start, and no
   command of another channel between the two MRRs. An MRR first offered
@@ -259,7 +270,9 @@ request is held.
 
 A gate step is taken as surely pending two cycles after the model makes it
 pending, and a write step once a step of its read was applied or
-``48 * NUM_CH`` cycles after the read. A window open for
+``48 * NUM_CH`` cycles after the read, until the request rises again. A new
+measurement drops the step in the cycle after its window is first seen open,
+which the scoreboard learns only from the start it offers later. A window open for
 ``64 + 2 * NUM_CH * L`` cycles with a surely pending step and no operation
 fails. At the end every lane's WR_DQ and GATE words on the trim bus, and
 the WR_DQ, GATE, WR_OFS, GATE_OFS and OSC_BASE words in the active window,
@@ -282,6 +295,15 @@ only in scored jobs, because the job scoreboard reports it.
 steps and votes against the model). The register model sees a ``CTRL``
 write up to a cycle away from the block, so the tests keep gate samples off
 around the enables.
+
+A request that timed out (high for ``max(TPHYUPD_RESP, 1)`` cycles with no
+acknowledge) is not raised again for its measurement, which goes on in
+ctrlupd windows, so a request dropped with steps pending is a failure only
+when it did not time out. The give-up count runs from the window in which
+the start was offered, also when the port takes the start later, and a start
+left on offer by a give-up and taken afterwards begins no measurement. A gate
+step applied in the cycle ``dfi_init_start`` is first seen still lands, so
+the model keeps its pending gate steps one cycle into the handshake.
 
 ===================== ============================================================
 Test                  What it shows
@@ -339,6 +361,19 @@ gate_phyupd_withhold  A gate step on one lane of every channel in the same
                       (those of the channels in one cycle included), the
                       interrupt is set and no trim moves. Once granted, every
                       step lands, the requests fall and the counter stays.
+upd_short_window      Both loops under drift with a controller that acknowledges
+                      a phyupd request one to five cycles after it rises for one
+                      to six cycles, again after a gap under the same request or
+                      not at all, so requests time out and channels give up, and
+                      raises ctrlupd requests of one to seven cycles at random.
+                      Handshakes start during tracking, in a cycle with a window
+                      open where one opens soon: out-of-range indices, and one
+                      training of set point 1 scored against the model, from
+                      which tracking goes on. A monitor checks every command at
+                      its first offer: outside a job a drift-tracking command
+                      whose channel's window is open in that cycle, and no
+                      command from the cycle after ``dfi_init_start`` is seen
+                      until it falls. Also at NUM_CH 4 and LANES_PER_CH 4.
 ===================== ============================================================
 
 After the closing pass gained the hand-over and gate steps their own
@@ -495,6 +530,12 @@ windows, windows straddling a UI boundary, noisy edges, twin windows for the
 tie rule, windows at the scan edges, clear and reset in mid search, and
 ``TAPS_PER_UI`` of 32, 64, 100 and 256.
 
+After every clear and every reset in mid search, ``eye_seq_signature`` must
+equal the value taken just after the first reset. A clear returns every
+register to its reset value (*Eye search*, section Ports) and the signature
+folds every register, so a register whose reset value differs from its
+cleared value shows there even when no probe or result depends on it.
+
 ``eye_band`` drives the fine scans below the failing coarse point. The first
 probe at a chosen position fails every vote, which puts a failing coarse
 point inside the jitter band below the chosen run and makes a write-leveling
@@ -553,6 +594,26 @@ train_restore         Switches among four trained set points: every restore MRW,
                       device's CA and write Vrefs, the restored words (DR-03);
                       with ``+DRIFT=1`` the delays drift between switches, so
                       the closing pass has to move the words.
+restore_tracked       A write DQ drift of 1 tap per 20,000 cycles from the first
+                      ``dfi_init_start``, both tracking loops on, every phyupd
+                      request granted within 8 cycles and OSC_K for a count near
+                      13,000. Set point 0 is trained with the oscillator step
+                      alone, on a device whose write DQ centres and gate windows
+                      sit at the default words, tracked for 110,000 cycles until
+                      every lane has a write offset, left for 40,000 cycles on
+                      set point 1 and restored. The restore's writes and commands
+                      (each lane moved by ``desired`` less its WR_OFS, non-zero
+                      WR_OFS words cleared), the words at ``dfi_init_complete``
+                      and the WR_OFS and OSC_BASE words after it are checked
+                      against the model, and the left shadow against the trained
+                      words plus each lane's offsets. While set point 0 is active,
+                      after its training and after its restore, every write DQ
+                      bit must stay within 3 taps of the device model's centre in
+                      every cycle. With ``+LANE_SKEW=1`` each lane's WR_DQ and
+                      WR_OFS shadow words are moved together by a step of their
+                      own before the restore, because the device model drifts
+                      every lane alike. Also at NUM_CH 4 with LANES_PER_CH 4 and
+                      at TAPS_PER_UI 256 with P = 7.
 drift_residual        A drift of 1 tap per 20,000 cycles of the write DQS-to-DQ
                       delay and of the gate window, started before
                       ``dfi_init_start``, through the training (checked against
@@ -838,7 +899,11 @@ earlier test let through. ``table_scrub`` runs from ``dv/tests/scrub.txt``
 and ``track_abort`` from ``dv/tests/track.txt``. Their expected
 values come from the rules of *Morwong-PHY interface specification*
 (Stores, Scrubbing, Safe state, Drift tracking) and, for the retraining and
-the write steps, from the reference model.
+the write steps, from the reference model. The signature check of
+``track_abort`` compares each engine with itself in reset, because the
+engines stop under the fault and start from reset at the clear (Safe state).
+The eye testbench's signature check after a clear (see Eye search unit)
+works the same way.
 
 ===================== ============================================================
 Test                  What it shows
@@ -861,12 +926,13 @@ table_scrub           Single-bit flips in MR and default-table entries outside
 track_abort           Safe state between a channel's OSC_START and its MRRs
                       (``+CUT_READ``: just after its first MRR), then a fault
                       clear and a retrain of the set point scored against the
-                      model, with ``TRACK_EN`` on throughout. Under the fault and
-                      until the retrain: no request, no command beyond the one on
-                      offer, no interrupt, no trim change. After the retrain,
-                      with the grant held back until the end-of-job checks:
-                      every channel's request two cycles after
-                      ``dfi_init_complete``, then OSC_START after its window
+                      model, with ``TRACK_EN`` on throughout. Under the fault:
+                      each engine's signature equal to its signature in reset.
+                      Under the fault and until the retrain: no request, no
+                      command beyond the one on offer, no interrupt, no trim
+                      change. After the retrain, with the grant held back until
+                      the end-of-job checks: every channel's request two cycles
+                      after ``dfi_init_complete``, then OSC_START after its window
                       opens, the two MRRs back to back at least ``OSC_RUNTIME``
                       later, the write steps against the model and the request
                       dropped by the third cycle after the last step.
@@ -1052,6 +1118,19 @@ injections)                                              ``fifo_open_q``, ``afte
 ``gate_phyupd_withhold`` ffff5e9 (DR-33) 94abbd6 1, 2    fails, as ``gate_phyupd``
 ``gate_job_hold``        aaa4c2a (DR-37) 4a017d6 1, 2, 3 fails: gate step applied with a command on
                                                          offer or a response owed
+``shadow_oor_handshake`` c813e1a         918198c 1 to 5  fails: every shadow write to the set point
+                                                         that the index's low three bits name ends
+                                                         with PSLVERR and is not stored (30, 30, 30,
+                                                         18 and 54 writes, the first in cycles
+                                                         63690, 62449, 59702, 19745 and 59570)
+``upd_short_window``     b18640b         918198c 1 to 4  fails: 93, 67, 78 and 131 drift commands
+                                                         first offered with their window closed, the
+                                                         first in cycles 53244, 54304, 58649 and
+                                                         114072, and one or two oscillator reads per
+                                                         seed first offered two cycles after
+                                                         ``dfi_init_start`` was seen, before it fell
+                                                         (first in cycles 137427, 60586, 60496 and
+                                                         119377)
 ======================== =============== ======= ======= ============================================
 
 The gate runs also differ from the model in the commands of the closing pass,
@@ -1062,6 +1141,18 @@ which the same fix commit reordered. In the ``fault_filter_a`` and
 The same 23 list lines, the 22-injection lines included, passed in the
 simulator on the current RTL.
 
+The ``shadow_oor_handshake`` and ``upd_short_window`` lines ran on 918198c,
+the parent of both fixes, with the testbench of the commit that added each
+test, so no stand-in was needed, and all nine lines passed after the merge of
+their fix. On the parent the window assertion of the DFI checker fired with
+every closed-window offer of ``upd_short_window``, but not with the reads
+offered during a handshake, which its antecedent leaves out. The design
+note of the tracker names one case that no line reaches: a tracking command
+held back by the response filter (its channel stale or draining, which
+outside a handshake follows only a recovery command left on offer by its
+own time-out) reaches the port when the hold ends, whether its window is
+still open or not.
+
 Other checks
 ------------
 
@@ -1071,7 +1162,9 @@ Target                       What it runs
 ``make formal``              Lockstep, window, decode, delta and drift-step invariants
                              (see the formal note).
 ``make coverage``            Line and branch coverage of the RTL under Verilator.
-``make mutants``             The deliberate test bugs of ``dv/mutants/mutants.tsv``.
+``make mutants``             The deliberate test bugs of ``dv/mutants/mutants.tsv``,
+                             and the eqy proof of every survivor listed as
+                             equivalent in ``dv/mutants/dispositions.tsv``.
 ``make synth``               Synthesis and timing of the default build.
 ``make gatelevel``           Synthesis, then the gate-level tests below on its netlist.
 ============================ ==========================================================

@@ -44,6 +44,8 @@ module mrw_seq_ctrl
     output trim_wr_t ctrl_issue_twr,
     output logic     ctrl_issue_cmd_valid,
     output cmd_req_t ctrl_issue_cmd,
+    output logic     ctrl_issue_offer_en,
+    output logic     ctrl_issue_cmd_drop,
     output logic     ctrl_issue_probe_start,
 
     // UNIT STORE AND OSCILLATOR CORRECTION
@@ -61,7 +63,7 @@ module mrw_seq_ctrl
     output logic                        ctrl_units_count_hi,
     output logic       [ NUM_UNITS-1:0] ctrl_units_walk_left,
     input  logic                        fix_ctrl_done,
-    input  logic                        fix_ctrl_apply,
+    input  trim_wr_t                    fix_ctrl_twr,
     output logic                        ctrl_fix_start,
 
     // STATE SEEN BY THE SEQUENCER
@@ -405,14 +407,6 @@ module mrw_seq_ctrl
             ctrl_d.walk_left = inst_unit_mask;
             ctrl_d.state = SEQ_WALK;
           end
-          OP_FIX_WB: begin
-            if (fix_ctrl_apply) begin
-              ctrl_d.walk_left = inst_unit_mask;
-              ctrl_d.state = SEQ_WALK;
-            end else begin
-              ctrl_d.pc = ctrl_q.pc + 1'b1;
-            end
-          end
           OP_FIX_START: begin
             ctrl_fix_start = 1'b1;
             ctrl_d.state   = SEQ_FIX;
@@ -546,6 +540,9 @@ module mrw_seq_ctrl
             ctrl_d.pc = ctrl_q.pc + 1'b1;
             ctrl_d.state = SEQ_DECODE;
           end
+        end else if (ctrl_q.drift && !issue_ctrl_cmd_busy) begin
+          ctrl_d.drift = 1'b0;
+          ctrl_d.state = SEQ_IDLE;
         end
       end
 
@@ -573,7 +570,9 @@ module mrw_seq_ctrl
         end
       end
 
+      // moved write DQ words and cleared offsets of the correction
       SEQ_FIX: begin
+        ctrl_issue_twr = fix_ctrl_twr;
         if (fix_ctrl_done) begin
           ctrl_d.pc = ctrl_q.pc + 1'b1;
           ctrl_d.state = SEQ_DECODE;
@@ -708,6 +707,13 @@ module mrw_seq_ctrl
   assign ctrl_seq_pat_hi = pat_hi_q;
   assign ctrl_seq_pat_inv = pat_inv_q;
   assign ctrl_seq_osc_done = ctrl_q.osc_done;
+
+  // A tracking command must first go on offer in a cycle in which its window is open, but it
+  // is loaded one or more cycles earlier, so the grant of the offer cycle gates it. This is a
+  // path from dfi_phyupd_ack and dfi_ctrlupd_req to cmd_req_valid. A command not yet on offer
+  // when the job is given up is withdrawn.
+  assign ctrl_issue_offer_en = !ctrl_q.drift || (win_grant && !drift_quit);
+  assign ctrl_issue_cmd_drop = drift_quit && (ctrl_q.state == SEQ_CMD);
 
   // gate tracking handover of the closing pass
   assign ctrl_seq_track_on = (ctrl_q.state == SEQ_DECODE) && (inst.op == OP_TRACK_ON) &&
