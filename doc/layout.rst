@@ -21,26 +21,26 @@ Builds
 Build        Top module           Cells after synthesis Copies in ``mrw_top``
 ============ ==================== ===================== =====================
 ``safe``     ``mrw_safe_state``   217                   1
-``dfi``      ``mrw_dfi_ctrl``     658                   1
+``dfi``      ``mrw_dfi_ctrl``     665                   1
 ``filter``   ``mrw_rsp_filter``   1,039                 2
 ``recovery`` ``mrw_recovery``     1,103                 1
 ``store``    ``mrw_trim_store``   1,060 and 2 macros    1
-``regs``     ``mrw_apb_regs``     19,053                1
-``engine``   ``mrw_train_engine`` 28,209                2
+``regs``     ``mrw_apb_regs``     19,021                1
+``engine``   ``mrw_train_engine`` 28,688                2
 ``driver``   ``mrw_trim_driver``  34,816                1
 ============ ==================== ===================== =====================
 
 Counting both copies of the engine and of the response filter, these units
-make up 115,403 of the 119,888 cells that ``make synth`` gives for the default
-build (*Morwong-PHY*, section "Results").
-The rest, about 4,500 cells, is the lockstep comparator with the state
+make up 116,336 of the 120,740 cells that ``make synth`` gives for the default
+build at seed 0 on commit ``7cae5b9``.
+The rest, about 4,400 cells, is the lockstep comparator with the state
 signatures, the reset synchronizer and the glue of ``mrw_top``, which no build
 covers. The set holds the deepest logic of the block (the eye search,
 sequencer and divider of the engine), its widest register bank (the active
-bank, decoders and registered trim bus of the driver, which also had the worst
-slack at synthesis) and its only SRAM macros (the shadow banks of the store),
-so the floorplan, the macro halo and the power grid over the macros are laid
-out too. A unit synthesized on its own is not exactly the logic it becomes
+bank, decoders and registered trim bus of the driver, where many of the closest
+paths of ``make synth`` end) and its only SRAM macros (the shadow banks of the
+store), so the floorplan, the macro halo and the power grid over the macros are
+laid out too. A unit synthesized on its own is not exactly the logic it becomes
 inside ``mrw_top``, where constants and unread outputs at its ports are
 removed.
 
@@ -164,10 +164,28 @@ netlist into an ``OR2``, and the checker reported the copy as not equal.
 Results
 -------
 
-All eight builds were run by one ``make -k pnr`` on the RTL of commit
-``1f6216d`` with the layout files of this
-commit, on three cores of a machine shared with the test runs. Every build met
-every check.
+All eight builds were first run by one ``make -k pnr`` on the RTL of commit
+``1f6216d``. The builds whose RTL changed after that run were then laid out
+again, one at a time with ``make pnr-NAME``, on three cores of a machine shared
+with other runs. The commits below are those that each build records, the last
+commit of ``rtl/`` and the commit of the repository.
+
+========== ============ ============== =========
+Build      RTL          Repository     Wall time
+========== ============ ============== =========
+``dfi``    ``c813e1a``  ``6025ec0``    105 s
+``regs``   ``c813e1a``  ``6025ec0``    438 s
+``engine`` ``4d4db22``  ``7cae5b9``    735 s
+========== ============ ============== =========
+
+No commit after ``c813e1a`` changes the RTL of ``dfi`` or ``regs``, so their
+runs hold for ``7cae5b9`` too. The place and route step took most of each
+run (89, 265 and 448 s), and the equivalence check 4, 69 and 135 s. The rows of
+``safe``, ``filter``, ``recovery``, ``store`` and ``driver`` are those of the
+first run, because their RTL has not changed since ``1f6216d``. They were not
+run again with the layout files of this commit, which differ from those of that
+run in comments and in the synthesis scripts, whose library and file list set-up
+was moved into one shared script. Every build met every check.
 
 .. list-table::
    :header-rows: 1
@@ -199,17 +217,17 @@ every check.
      - ``make pnr``
      - 2026-12-21
    * - ``dfi``
-     - 932
-     - 119
-     - 471.1 / 0.0
-     - 43.2 / 0.0
-     - 620.1 / 0.0
-     - 10.1 / 0.0
-     - 43.2 / 3.3
+     - 939
+     - 120
+     - 464.7 / 0.0
+     - 39.2 / 0.0
+     - 620.3 / 0.0
+     - 7.9 / 0.0
+     - 39.2 / 1.2
      - 0 / 0
-     - 0 of 1,037
+     - 0 of 1,044
      - pass
-     - ``make pnr``
+     - ``make pnr-dfi``
      - 2026-12-21
    * - ``filter``
      - 1,822
@@ -251,30 +269,30 @@ every check.
      - ``make pnr``
      - 2026-12-21
    * - ``regs``
-     - 22,245
-     - 3,374
-     - 32.9 / 0.0
-     - 25.3 / 0.0
-     - 366.1 / 0.0
-     - 17.6 / 0.0
-     - 25.5 / 16.1
+     - 22,383
+     - 3,390
+     - 41.2 / 0.0
+     - 26.6 / 0.0
+     - 368.5 / 0.0
+     - 14.4 / 0.0
+     - 27.1 / 12.7
      - 0 / 0
-     - 0 of 22,441
+     - 0 of 22,579
      - pass
-     - ``make pnr``
+     - ``make pnr-regs``
      - 2026-12-21
    * - ``engine``
-     - 32,376
-     - 4,589
-     - 92.3 / 0.0
-     - 60.6 / 0.0
-     - 409.2 / 0.0
-     - 17.6 / 0.0
-     - 60.6 / 16.4
+     - 32,581
+     - 4,637
+     - 91.4 / 0.0
+     - 37.8 / 0.0
+     - 408.7 / 0.0
+     - 20.6 / 0.0
+     - 39.7 / 18.9
      - 0 / 0
-     - 0 of 33,533
+     - 0 of 33,768
      - pass
-     - ``make pnr``
+     - ``make pnr-engine``
      - 2026-12-21
    * - ``driver``
      - 41,226
@@ -307,15 +325,16 @@ Known issues
   port with the budget of an input, not from the synchronizer of ``mrw_top``.
 * The open timer reads hold at BC up to 8 ps lower than the router. Both are
   checked, and the repair margin of 10 ps covered the difference in these
-  runs, with 0.6 ps left on ``store``.
+  runs, with 0.6 ps left on ``store`` and 1.2 ps on ``dfi``.
 * The platform's FF and SS libraries do not give ``XOR2`` and ``XNOR2`` the
   same timing groups, and both timers drop the FF groups that the SS cells
   lack, so BC timing through these cells is not fully that of the FF library.
-* The closest setup path of ``regs`` (32.9 ps at WC) runs straight from the
-  input ``eng_regs_mrt_rd_idx`` to the output ``regs_safe_mrt_ue``. ``engine``
-  and ``driver`` keep 92.3 and 93.2 ps at WC. Paths that cross units in
-  ``mrw_top`` are timed only by ``make synth``, which misses the clock on the
-  same RTL (see the README).
+* The closest setup path of ``regs`` (41.2 ps at WC) runs from the input
+  ``dfi_regs_active_fsp`` to ``dflt_sbe_inc_q`` of the configuration tables.
+  ``engine`` and ``driver`` keep 91.4 and 93.2 ps at WC, the engine's on a path
+  from the input ``regs_eng_cfg`` straight to the output ``eng_drv_delta``.
+  Paths that cross units in ``mrw_top`` are timed only by ``make synth``, which
+  misses the clock on the same RTL at seeds 0, 1 and 2 (see the README).
 * ``driver`` has 34,816 cells after synthesis and 41,226 after layout. The
   flow adds port buffers for its 1,348 output bits, hold buffers, clock
   buffers and the buffers of its timing and slew repairs.
