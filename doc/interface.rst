@@ -72,8 +72,8 @@ A command is transferred in a cycle where ``cmd_req_valid`` and
 ``cmd_req_ready`` are both high. Once ``cmd_req_valid`` is high, it and every
 payload field stay unchanged until the transfer. ``cmd_req_ready`` may depend
 on nothing of the block and may stay low for any time. Every output of the
-port comes from a flop, except that the first offer of a drift-tracking
-command also depends on ``dfi_phyupd_ack`` and ``dfi_ctrlupd_req`` of the
+port depends only on the block's flops, except that the first offer of a
+drift-tracking command also depends on ``dfi_phyupd_ack`` and ``dfi_ctrlupd_req`` of the
 same cycle (see Drift tracking, Measurement), so ``cmd_req_valid`` has a
 combinational path from those inputs.
 
