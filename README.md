@@ -91,7 +91,12 @@ drift tracker (`mrw_drift_track` with the divider `mrw_osc_div`).
   and read-gate tracking with one pending step per lane, which asks for a phyupd window
   of its own once a step has waited `OSC_CFG.GATE_WAIT` cycles. The closing pass of a
   job hands each re-centred channel to gate tracking and ends with one overlapped
-  oscillator correction of all channels. The reference model predicts
+  oscillator correction of all channels, which moves each lane by the correction less
+  the offset that tracking had already applied (its WR_OFS word) and then clears that
+  offset, so a restored set point is not moved twice. A tracking command goes on offer
+  only in a cycle in which its channel's window is open, which makes `cmd_req_valid`
+  depend on `dfi_phyupd_ack` and `dfi_ctrlupd_req` of the same cycle. The reference
+  model predicts
   every oscillator and gate step, and a scoreboard checks each lane operation on the
   trim bus in every drift test.
 - The shadow banks run on the SRAM macro's model in the simulator at every bank size
@@ -149,14 +154,14 @@ the CI-time row.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Initial training of one set point | at most 600,000 cycles | 268,975 cycles (`train_time`, P = 1); 195,808 to 507,740 over the 100 centring runs, median 318,338. TAPS_PER_UI 256 at 4266 MT/s with P = 7: 937,724 to 1,287,889, median 1,090,216 (see known issues) | `make test`, `make centering` (commit `cb14095`) |
+| Initial training of one set point | at most 600,000 cycles | 379,621 cycles (`train_time` seed 1, every step at the slowest settings of the specification's table for the default build, P = 7, `COARSE_STEP` 8, `MIN_RUN` 4), 435,334 cycles with `cmd_req_ready` high 40% of the time (seed 2); the line fails above 600,000. 195,808 to 507,740 over the 100 centring runs, median 318,338. TAPS_PER_UI 256 at 4266 MT/s with P = 7: 937,724 to 1,287,889, median 1,090,216 (see known issues) | `make test`, `make centering` (commit `cb14095`) |
 | Trained centres within 2 taps of the true centre | 95% of 200 channels | 199 of 200 (99.5%) with the testbench's random settings; the miss (channel seed 100077) drew `MIN_RUN` 1, below the specification's table, and with `MIN_RUN` 4 all 200 are within 2 taps. TAPS_PER_UI 256 at 4266 MT/s with P = 7, `COARSE_STEP` 32 and `MIN_RUN` 16: 183 of 200 (91.5%, missed, see known issues) | `make centering`; with `CENTERING_FLAGS="--plusargs='+MIN_RUN=4'"`; with `CENTERING_FLAGS="--plusargs='-GTAPS_PER_UI=256 +PASSES=7'"`; run on the eye search of commit `cb14095` before the last merges, which change no training step, and not repeated since |
-| Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | write DQ and gate, worst over the run: default 2.0 and 2.5, NUM_CH 4 2.0 and 2.5, TAPS_PER_UI 256 at 4266 MT/s 2.0 and 2.5, at 533 MT/s 1.0 and 2.5 taps. `rate_switch` worst 2.0 taps | `make test` (`drift_residual`, `rate_switch`) |
+| Drift residual at 1 tap per 20,000 cycles, drift running through training | within 3 taps of the true centre from `dfi_init_complete` on | write DQ and gate, worst over the run, one seed each: default 2.0 and 2.5, NUM_CH 4 2.0 and 2.5, TAPS_PER_UI 256 at 4266 MT/s 2.0 and 2.5, at 533 MT/s 1.0 and 2.5 taps; `rate_switch` worst 2.0 taps. Over 32 seeded runs of the largest build at TAPS_PER_UI 256 and 4266 MT/s (P = 7, `COARSE_STEP` 32, `MIN_RUN` 16, write DQ and OSC steps trained): write DQ above 3 taps in 10 runs, worst 5.0 (missed, see known issues). A restore after tracked offsets (`restore_tracked`) stays within 1 tap | `make test` (`drift_residual`, `rate_switch`, `restore_tracked`); `make drift-residual` |
 | Mismatch or failing decode to defaults on the whole trim bus | at most 64 cycles | 7 cycles worst over the engine, response-filter, resynchronisation-controller and store upsets | `make test` (`fault_*` lines) |
-| Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -26.4 ps worst, 10 failing endpoints at the default synthesis seed (missed, see known issues); -60.2 ps and +6.1 ps at seeds 1 and 2; layout estimate +29.5 ps | `make synth`, `make synth SYN_SEED=1` and `2` |
-| Cells and area of the default build | | 119,888 cells (18,046 registers), 18,518.8 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
-| Layout of the units at 1.875 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | all eight unit builds met every check (engine, driver, register file, store with its two macros, DFI unit, response filter, recovery, safe state); closest setup 32.9 ps (register file, WC), smallest hold 0.6 ps (store, BC, by OpenSTA); see `doc/layout.rst` | `make -k pnr` |
-| Gate-level netlist from unknown values | one training against the model, every control output known after reset | `gate_train` (gate step of one set point, 19,810 cycles, against the model) and `reset_x` pass on the 119,888-cell netlist | `make gatelevel` |
+| Setup slack at the ASAP7 slow corner, 1.875 ns | no negative slack | -6.2 ps worst, 2 failing endpoints at the default synthesis seed (missed, see known issues); -18.5 ps (2 endpoints) and -72.8 ps (7) at seeds 1 and 2; layout estimate +25.7 ps | `make synth`, `make synth SYN_SEED=1` and `2` |
+| Cells and area of the default build | | 120,740 cells (18,192 registers), 18,670.1 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
+| Layout of the units at 1.875 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | all eight unit builds met every check (engine, driver, register file, store with its two macros, DFI unit, response filter, recovery, safe state); the engine, register file and DFI unit were laid out again on the present RTL, the other five units, whose RTL has not changed, come from the earlier run; closest setup 41.2 ps (register file, WC), smallest hold 0.6 ps (store, BC, by OpenSTA); see `doc/layout.rst` | `make pnr-engine`, `pnr-regs`, `pnr-dfi`; `make -k pnr` for the rest |
+| Gate-level netlist from unknown values | one training against the model, every control output known after reset | `gate_train` (gate step of one set point, 19,810 cycles, against the model) and `reset_x` pass on the 120,740-cell netlist | `make gatelevel` |
 | RTL line and branch coverage | 90% each, over every list | 97.89% of lines, 97.43% of branches over every list, macro-build lines included; 242 of 244 runs merged (the model self-test holds no point, and `gate_job_hold` seed 2 failed under Verilator through testbench faults corrected since, see the test plan, Gate steps during a job); exclusions in `dv/coverage/exclusions` | `make coverage` (CI) |
 | Cover points of the test plan | every point hit or waived | 54 of 54 hit, none waived | `make coverage` (CI) |
 | Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, undefined values free), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` (CI) |
@@ -166,23 +171,30 @@ the CI-time row.
 
 ## Known issues
 
-Each line is a missed target, a weakness or a check not run. Because of the first three,
+Each line is a missed target, a weakness or a check not run. Because of the first four,
 this is not release 1.0.
 
-- Setup timing is not met: `make synth` reports -26.4 ps and 10 failing endpoints at the
-  default synthesis seed, from the eye controller's phase register into the eye units'
-  work registers (the unit operation's fan-out). The result moves by up to about 250 ps
-  with the synthesis's random draw (seeds 0, 1 and 2 give -26.4, -60.2 and +6.1 ps), so
-  any one change can bring up new paths near the clock. This round kept the closing-pass
-  quotient difference in registers (that path now has over 130 ps of slack) and split the
-  trim driver's delta datapath. A flop for the decoded command and a separate eye-search
-  abort were tried and not kept, because the default draw got worse. A registered one-hot
-  unit operation in the eye controller, judged at three seeds, is the next step.
+- Setup timing is not met: `make synth` reports -6.2 ps and 2 failing endpoints at the
+  default synthesis seed, in the drift tracker's write step (the lane's applied offset
+  through the 26-bit difference and the 4-tap clamp). Seeds 1 and 2 give -18.5 ps and
+  -72.8 ps, both from the sequencer's program counter through the microcode decode, into
+  the trim driver's active words and into the issue unit's trim write. The result moves
+  by up to about 250 ps with the synthesis's random draw, so any one change can bring up
+  new paths near the clock. A registered one-hot decode of the microcode and a
+  registered difference in the tracker's write step are the next steps, judged at three
+  seeds.
 - Trained centres at TAPS_PER_UI 256 and 4266 MT/s miss the 2-tap figure: 183 of 200
   channels (91.5%) in `make centering` with P = 7, `COARSE_STEP` 32 and `MIN_RUN` 16,
   against 117 of 200 with the old edge rule. The misses are 3 taps (one of 4), all in
   channels whose jitter is 5 to 8 taps, where chance votes spread a counted edge by about
   a tap and write leveling has a single edge. P cannot exceed 7.
+- The drift residual at TAPS_PER_UI 256 and 4266 MT/s misses 3 taps: over 32 seeded runs
+  of the largest build (`make drift-residual`, P = 7, `COARSE_STEP` 32, `MIN_RUN` 16, the
+  write DQ and OSC steps trained), write DQ exceeded 3 taps in 10 runs, worst 5.0 (4.0 at
+  `dfi_init_complete`), and where the extra tap over the run comes from was not traced.
+  With the gate step off, channel 3's gate was re-centred from its reset word outside
+  the drifted window in 18 runs and missed at `dfi_init_complete`. The worst run
+  (seed 7030) is an expected failure in the training list.
 - A training at TAPS_PER_UI 256 and 4266 MT/s with P = 7 takes 0.94 to 1.29 million
   cycles, above the 600,000-cycle budget that the requirements set for the default
   build. Its tests raise `STEP_LIMIT` to 2,000,000, because a 2D step runs past the
@@ -242,12 +254,12 @@ this is not release 1.0.
 - The fault, drift and scrub lines at non-default parameters run in the simulator only.
 - The eye-search unit testbench drives coarse steps of up to 255 taps, so the two-UI
   step of the closing pass at TAPS_PER_UI 256 runs only in top-level trainings.
-- `mrw_seq_ctrl.sv` has about 580 lines of logic, near the 600-line guide.
+- `mrw_seq_ctrl.sv` has about 590 lines of logic, near the 600-line guide.
 - The SRAM macro's timing model is characterised at 0.7 V and 25 C, not at the slow
   corner, and the layout uses that one view at both corners.
 - The layout covers the units, not the whole block: the default build and the smallest
   build of the top are over 40,000 cells. The lockstep comparator, the signatures, the
-  reset synchronizer and the top-level glue (about 5,300 cells) are in no layout build,
+  reset synchronizer and the top-level glue (about 4,400 cells) are in no layout build,
   and paths between units are timed only by `make synth`. Port budgets count from the
   ideal clock edge, and the router's timer and OpenSTA differ by up to 8 ps on hold (the
   store keeps 0.6 ps by OpenSTA).
