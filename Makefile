@@ -193,6 +193,25 @@ centering-ci: check-files check-sim-tool
 	python3 dv/scripts/centering.py --runs $(CENTERING_CI_RUNS) --c-list $(C_LIST) --rtl-f $(RTL_F) \
 	  --tb-dir $(TB_DIR) --out $(BUILD)/centering-ci --jobs $(JOBS) $(CENTERING_FLAGS)
 
+# DRIFT RESIDUAL AT TAPS_PER_UI 256
+# Seeded drift_residual runs of the largest build with the specification's scan settings
+# for TAPS_PER_UI 256, the write DQ and oscillator steps trained. Each run trains under a
+# drift of 1 tap per 20,000 cycles and then tracks it for 400,000 cycles. The target fails
+# when a write DQ or gate residual exceeds 3 taps in any run, or a run fails on another
+# check or gives no figures. Runs outside CI, at about three minutes of processor time
+# a run in the simulator.
+DRIFT_RUNS     ?= 32
+DRIFT_PARAMS   ?= NUM_CH=4 LANES_PER_CH=4 TAPS_PER_UI=256 NUM_FSP=8
+DRIFT_PLUSARGS ?= +STEPS=a0 +PASSES=7 +COARSE_STEP=32 +MIN_RUN=16
+DRIFT_FLAGS    ?=
+
+.PHONY: drift-residual
+drift-residual: check-files check-sim-tool
+	@$(call require_tool,python3)
+	python3 dv/scripts/drift_residual.py --runs $(DRIFT_RUNS) --params "$(DRIFT_PARAMS)" \
+	  --plusargs "$(DRIFT_PLUSARGS)" --c-list $(C_LIST) --rtl-f $(RTL_F) --tb-dir $(TB_DIR) \
+	  --out $(BUILD)/drift_residual --jobs $(JOBS) $(DRIFT_FLAGS)
+
 # COVERAGE
 # Line, branch and cover-point coverage of the RTL under Verilator, over every line of
 # the test list whose testbench and parameter set has a vlt line, except the

@@ -648,6 +648,46 @@ drift during the rest of the pass.
 The main cases also run without the oscillator step (``+STEPS=7f``) and
 with the 1D steps only (``+STEPS=2f``), so a failure can be placed in a step.
 
+``make drift-residual`` measures the residual at TAPS_PER_UI 256 over
+seeded runs, outside CI. Each run is ``drift_residual`` on the largest build
+(NUM_CH 4, LANES_PER_CH 4, TAPS_PER_UI 256, NUM_FSP 8) at 4266 MT/s, with the
+settings of the specification's table for TAPS_PER_UI 256 (P 7,
+``COARSE_STEP`` 32, ``MIN_RUN`` 16) and only the write DQ and oscillator
+steps enabled (``+STEPS=a0``). The run seeds are 7001 to 7032. The target
+fails when any write DQ or gate residual is above 3 taps, or when a run
+fails on another check or prints no figures, and ``drift_residual.txt``
+lists every run and miss. One run simulates about 800,000 cycles.
+
+The 32 runs gave the figures below, as the number of runs with each worst
+residual in taps. The target was missed.
+
+======================== ==================================== ====================================
+Residual                 Write DQ                             Gate
+======================== ==================================== ====================================
+At ``dfi_init_complete`` 1.0: 1, 2.0: 18, 3.0: 12, 4.0: 1     1.5: 14, 5.0 to 135.0: 18
+Worst over the run       2.0: 1, 3.0: 21, 4.0: 9, 5.0: 1      2.5: 14, 5.0 to 135.0: 18
+Second half of the run   2.0: 1, 3.0: 21, 4.0: 9, 5.0: 1      2.5: 32
+======================== ==================================== ====================================
+
+Write DQ missed the target in 10 of the 32 runs, worst 5.0 taps (seed 7030,
+4.0 at ``dfi_init_complete``). In each of them the worst over the run was
+one tap above the figure at ``dfi_init_complete``. We did not trace where
+that tap comes from. The gate missed in 18 runs, always on channel 3 and
+always at ``dfi_init_complete``. With the gate step off, the closing pass
+starts every gate word at its reset value of 4 UI. Where that lies outside
+the drifted window, the re-centre finds one edge only and lands about half a
+window from the gate word, as the specification states. Each of the 20 lanes
+that missed had its reset word outside its window as drifted at
+``dfi_init_complete``, and the block agreed with the reference model
+throughout. Channels 0 to 2 are handed to gate tracking about 70,000 cycles
+or more before ``dfi_init_complete`` and were within 1.5 taps by then in
+every run, but channel 3 is handed over only a few thousand cycles before
+it. Over the second half of every run the gate was within 2.5 taps. The
+trainings took 342,223 to 453,210 DFI cycles. Seed 7002, whose gate missed by
+128 taps, met the target for both kinds with the gate step enabled as well
+(``+STEPS=a4``): write DQ 3.0 and gate 2.5 taps over the run, 2.0 and 1.5 at
+``dfi_init_complete``.
+
 Device and channel model
 ------------------------
 
@@ -1083,6 +1123,8 @@ Target                       What it runs
                              (see the formal note).
 ``make coverage``            Line and branch coverage of the RTL under Verilator.
 ``make mutants``             The deliberate test bugs of ``dv/mutants/mutants.tsv``.
+``make drift-residual``      Seeded drift residual runs of the largest build at
+                             TAPS_PER_UI 256 (see Training).
 ``make synth``               Synthesis and timing of the default build.
 ``make gatelevel``           Synthesis, then the gate-level tests below on its netlist.
 ============================ ==========================================================
