@@ -688,6 +688,11 @@ trainings took 342,223 to 453,210 DFI cycles. Seed 7002, whose gate missed by
 (``+STEPS=a4``): write DQ 3.0 and gate 2.5 taps over the run, 2.0 and 1.5 at
 ``dfi_init_complete``.
 
+The worst run, seed 7030, stays in the training list as an expected failure
+and gave the same figures there. It takes about 3 minutes of processor time
+in the simulator, against seconds for most lines, so the other seeds run
+only under ``make drift-residual``.
+
 Device and channel model
 ------------------------
 
