@@ -125,6 +125,8 @@ make coverage   # line and branch coverage of the RTL under Verilator, 90% each,
 make coverage-models  # only the Verilator models of make coverage
 make centering  # trained centres of 200 seeded channels against the true eye centres (release)
 make centering-ci  # the first 32 of those channels against the same 95% bar (CI)
+make drift-residual  # drift residual over 32 seeded runs of the largest build at
+                # TAPS_PER_UI 256 (release)
 make synth      # synthesis and timing of the default build at the ASAP7 slow corner
 make gatelevel  # the synthesized netlist from unknown values: a gate training against the
                 # reference model, and every output known after reset (release)
