@@ -3,33 +3,15 @@
 import argparse
 import os
 import re
-import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
+
+from sim_runs import read_c_files, run_logged
 
 LINE_RE = re.compile(r"^centring: channel seed (\d+)\s+(hit|miss)\s+worst ([0-9.]+) taps(?: at (.*))?$")
 JOB_RE = re.compile(r"^set point 0: job of (\d+) DFI cycles")
 TARGET = 0.95
 WITHIN = 2.0
-
-
-def make_env():
-    env = dict(os.environ)
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
-        env.pop(name, None)
-    return env
-
-
-def read_c_files(path):
-    files = []
-    with open(path, encoding="utf-8") as handle:
-        for raw in handle:
-            text = raw.strip()
-            if text and not text.startswith("#"):
-                if not os.path.isfile(text):
-                    raise FileNotFoundError(f"C file {text} listed in {path} does not exist")
-                files.append(text)
-    return files
 
 
 def parse_log(log_path):
@@ -63,16 +45,7 @@ def run_one(index, args, c_files):
                f"RTL_F={args.rtl_f}", f"TB_DIR={args.tb_dir}", f"C_FILES={' '.join(c_files)}",
                "TB=mrw_tb", "NAME=train_centring", f"SEED={seed}", "RANDINIT=", "PARAMS=",
                f"PLUSARGS=+CENTRING_SEED={channel_seed} {args.plusargs}".strip()]
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write("# " + " ".join(command) + "\n")
-        log.flush()
-        try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, env=make_env(),
-                                    timeout=args.timeout, check=False)
-            rc = result.returncode
-        except subprocess.TimeoutExpired:
-            rc = None
+    rc = run_logged(command, log_path, args.timeout)
     channels, passed, cycles = parse_log(log_path)
     if rc is None:
         problem = "wall-clock limit reached"

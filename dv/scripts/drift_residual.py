@@ -3,9 +3,10 @@
 import argparse
 import os
 import re
-import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
+
+from sim_runs import read_c_files, run_logged
 
 RESIDUAL_RE = re.compile(r"^drift residual (write DQ|gate): worst ([0-9.]+) taps \((.*), (-?\d+) cycles after "
                          r"dfi_init_complete\), ([0-9.]+) taps at dfi_init_complete, ([0-9.]+) taps over the "
@@ -16,25 +17,6 @@ SUMMARY_RE = re.compile(r": \d+ check\(s\) failed$")
 KINDS = ("write DQ", "gate")
 FIGURES = ("at dfi_init_complete", "worst over the run", "second half of the run")
 LIMIT = 3.0
-
-
-def make_env():
-    env = dict(os.environ)
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
-        env.pop(name, None)
-    return env
-
-
-def read_c_files(path):
-    files = []
-    with open(path, encoding="utf-8") as handle:
-        for raw in handle:
-            text = raw.strip()
-            if text and not text.startswith("#"):
-                if not os.path.isfile(text):
-                    raise FileNotFoundError(f"C file {text} listed in {path} does not exist")
-                files.append(text)
-    return files
 
 
 def parse_log(log_path):
@@ -74,16 +56,7 @@ def run_one(seed, args, c_files):
                f"RTL_F={args.rtl_f}", f"TB_DIR={args.tb_dir}", f"C_FILES={' '.join(c_files)}",
                "TB=mrw_tb", "NAME=drift_residual", f"SEED={seed}", "RANDINIT=", f"PARAMS={args.params}",
                f"PLUSARGS={args.plusargs}"]
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write("# " + " ".join(command) + "\n")
-        log.flush()
-        try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, env=make_env(),
-                                    timeout=args.timeout, check=False)
-            rc = result.returncode
-        except subprocess.TimeoutExpired:
-            rc = None
+    rc = run_logged(command, log_path, args.timeout)
     return seed, log_path, rc
 
 
