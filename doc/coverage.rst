@@ -19,8 +19,8 @@ the default build of ``mrw_tb``, ``mrw_eye_tb`` at the default and at
 
 The merge takes the lines of these builds from every list:
 ``dv/tests/tests.txt`` and the lists it includes (``train.txt``, ``rsp.txt``,
-``scrub.txt``, ``drift.txt``, ``track.txt``, ``range.txt`` and
-``gate_job.txt``). It leaves out lines at a parameter set without a ``vlt``
+``scrub.txt``, ``drift.txt``, ``track.txt``, ``range.txt``, ``gate_job.txt``
+and ``restore.txt``). It leaves out lines at a parameter set without a ``vlt``
 line (for example ``-GNUM_CH=4 -GLANES_PER_CH=4``), because each set would be
 one more top-level build, and these run in the simulator in ``make test``
 only. A macro-build line (``macros``) at a measured parameter set runs on a

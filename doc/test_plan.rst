@@ -1072,8 +1072,8 @@ injections)                                              ``fifo_open_q``, ``afte
 ``gate_phyupd_withhold`` ffff5e9 (DR-33) 94abbd6 1, 2    fails, as ``gate_phyupd``
 ``gate_job_hold``        aaa4c2a (DR-37) 4a017d6 1, 2, 3 fails: gate step applied with a command on
                                                          offer or a response owed
-``restore_tracked``      c13afe3         918198c 1 to 5  fails: every lane left with WR_OFS 5 (6 at
-                                                         seed 3, whose lane steps made them 3 to 7),
+``restore_tracked``      c13afe3         918198c 1, 3,   fails: every lane left with WR_OFS 5 (6 at
+                                                 4, 5    seed 3, whose lane steps made them 3 to 7),
                                                          and at ``dfi_init_complete`` every write DQ
                                                          word beyond the true centre by its lane's
                                                          WR_OFS, which the restore kept, above 3
@@ -1099,9 +1099,12 @@ model. On the fixed RTL, ``make test`` with their lines and the other lines
 that run a closing pass (``train_osc``, ``freq_change``, ``gate_train``,
 ``train_time``, ``drift_residual``, ``rate_switch``, ``train_restore``,
 ``restore_limit`` and ``model_selftest``, 46 lines and 50 runs with the
-Verilator ones) passed every run. Every ``restore_tracked`` line then had its
-write DQ words at the true centre at ``dfi_init_complete`` and within 1 tap
-over the whole run, after the training and after the restore.
+Verilator ones) passed every run. The run also held seed 2 of
+``restore_tracked``, which is not in the list because its default-build lines
+also run under Verilator in ``make coverage``, where one takes about 6 minutes.
+Every ``restore_tracked`` run then had its write DQ words at the true centre
+at ``dfi_init_complete`` and within 1 tap over the whole run, after the
+training and after the restore. Seeds 1 and 3 also passed under Verilator.
 
 Other checks
 ------------
