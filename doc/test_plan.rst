@@ -1095,16 +1095,17 @@ simulator on the current RTL.
 takes each lane's WR_OFS off its correction. Both ran on the RTL of 918198c
 with the testbench and model of the commits that brought the rule to them, so
 no stand-in was needed. ``track_restore`` had passed there with the earlier
-model. On the fixed RTL, ``make test`` with their lines and the other lines
-that run a closing pass (``train_osc``, ``freq_change``, ``gate_train``,
-``train_time``, ``drift_residual``, ``rate_switch``, ``train_restore``,
-``restore_limit`` and ``model_selftest``, 46 lines and 50 runs with the
-Verilator ones) passed every run. The run also held seed 2 of
+model. On the fixed RTL, at c13afe3 and again at caf59aa, ``make test`` with
+their lines and the other lines that run a closing pass (``train_osc``,
+``freq_change``, ``gate_train``, ``train_time``, ``drift_residual``,
+``rate_switch``, ``train_restore``, ``restore_limit`` and ``model_selftest``,
+46 lines and 50 runs with the Verilator ones) passed every run both times. The runs also held seed 2 of
 ``restore_tracked``, which is not in the list because its default-build lines
 also run under Verilator in ``make coverage``, where one takes about 6 minutes.
 Every ``restore_tracked`` run then had its write DQ words at the true centre
 at ``dfi_init_complete`` and within 1 tap over the whole run, after the
-training and after the restore. Seeds 1 and 3 also passed under Verilator.
+training and after the restore. Seeds 1 and 3 also passed under Verilator at
+c13afe3.
 
 Other checks
 ------------
