@@ -1218,8 +1218,8 @@ injections)                                              ``fifo_open_q``, ``afte
                                                          ``dfi_init_start`` was seen, before it fell
                                                          (first in cycles 137427, 60586, 60496 and
                                                          119377)
-``restore_tracked``      c13afe3         918198c 1 to 5  fails: every lane left with WR_OFS 5 (6 at
-                                                         seed 3, whose lane steps made them 3 to 7),
+``restore_tracked``      c13afe3         918198c 1, 3,   fails: every lane left with WR_OFS 5 (6 at
+                                                 4, 5    seed 3, whose lane steps made them 3 to 7),
                                                          and at ``dfi_init_complete`` every write DQ
                                                          word beyond the true centre by its lane's
                                                          WR_OFS, which the restore kept, above 3
@@ -1258,13 +1258,17 @@ still open or not.
 takes each lane's WR_OFS off its correction. Both ran on the RTL of 918198c
 with the testbench and model of the commits that brought the rule to them, so
 no stand-in was needed. ``track_restore`` had passed there with the earlier
-model. On the fixed RTL, ``make test`` with their lines and the other lines
-that run a closing pass (``train_osc``, ``freq_change``, ``gate_train``,
-``train_time``, ``drift_residual``, ``rate_switch``, ``train_restore``,
-``restore_limit`` and ``model_selftest``, 46 lines and 50 runs with the
-Verilator ones) passed every run. Every ``restore_tracked`` line then had its
-write DQ words at the true centre at ``dfi_init_complete`` and within 1 tap
-over the whole run, after the training and after the restore.
+model. On the fixed RTL, at c13afe3 and again at caf59aa, ``make test`` with
+their lines and the other lines that run a closing pass (``train_osc``,
+``freq_change``, ``gate_train``, ``train_time``, ``drift_residual``,
+``rate_switch``, ``train_restore``, ``restore_limit`` and ``model_selftest``,
+46 lines and 50 runs with the Verilator ones) passed every run both times. The runs also held seed 2 of
+``restore_tracked``, which is not in the list because its default-build lines
+also run under Verilator in ``make coverage``, where one takes about 6 minutes.
+Every ``restore_tracked`` run then had its write DQ words at the true centre
+at ``dfi_init_complete`` and within 1 tap over the whole run, after the
+training and after the restore. Seeds 1 and 3 also passed under Verilator at
+c13afe3.
 
 Other checks
 ------------
