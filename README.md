@@ -167,7 +167,7 @@ the CI-time row.
 | RTL line and branch coverage | 90% each, over every list | 97.89% of lines, 97.43% of branches over every list, macro-build lines included; 242 of 244 runs merged (the model self-test holds no point, and `gate_job_hold` seed 2 failed under Verilator through testbench faults corrected since, see the test plan, Gate steps during a job); exclusions in `dv/coverage/exclusions` | `make coverage` (CI) |
 | Cover points of the test plan | every point hit or waived | 54 of 54 hit, none waived | `make coverage` (CI) |
 | Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, undefined values free), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` (CI) |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 35 of 36 killed, 1 proved equivalent by eqy (M44), none waived, no open survivor; the run took 21.9 minutes on commit `c423a5d`, not in the clean-clone CI run | `make mutants JOBS=2` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 35 of 36 killed, 1 proved equivalent by eqy (M44), none waived, no open survivor | `make mutants` (CI) |
 | Test suite | all pass | 402 runs (list lines and their Verilator runs): 402 passed, 0 failed, no expected failure | `make test` (CI) |
 | CI time, clean clone | half an hour (hard limit 120 minutes) | 35.5 minutes on six cores (`taskset -c 2-7`, 2026-12-21, commit `c46ca12`): lane `make all coverage` 2,131 s, lane `make formal mutants centering-ci` 620 s. The top-level Verilator model now builds in about 9 minutes on two cores, against about 35 minutes before. Two cores: not finished, near 115 minutes by its rate (see known issues) | `.ci/run` |
 
