@@ -688,6 +688,20 @@ trainings took 342,223 to 453,210 DFI cycles. Seed 7002, whose gate missed by
 (``+STEPS=a4``): write DQ 3.0 and gate 2.5 taps over the run, 2.0 and 1.5 at
 ``dfi_init_complete``.
 
+With every step enabled the write DQ miss is general. Eight runs of the same
+build, seeds 7001 to 7008, all missed for write DQ at 4.0 taps over the run,
+3.0 at ``dfi_init_complete`` in seven of them and 4.0 in one, while the gate
+stayed within 1.5 taps at ``dfi_init_complete`` and 2.5 over the run. These
+trainings took 2,080,172 to 2,639,980 DFI cycles, with 104 to 131 taps of
+drift before ``dfi_init_complete``. With the 400,000-cycle run after them
+they come close to the testbench's watchdog of 3,000,000 cycles, so the
+watchdog was raised. The command was:
+
+::
+
+    make drift-residual BUILD=build/steps_ff JOBS=2 DRIFT_RUNS=8 \
+      DRIFT_PLUSARGS="+STEPS=ff +PASSES=7 +COARSE_STEP=32 +MIN_RUN=16 +MAX_CYCLES=6000000"
+
 The worst run, seed 7030, stays in the training list as an expected failure
 and gave the same figures there. It takes about 3 minutes of processor time
 in the simulator, against seconds for most lines, so the other seeds run
