@@ -607,6 +607,9 @@ against the limit of 600,000. ``train_time`` (``make test``) measured 379,608
 DFI cycles at seed 1 (``SETTLE`` 15, ``cmd_req_ready`` 91%) and 435,306 at
 seed 2 (``SETTLE`` 11, ``cmd_req_ready`` 40%), both with P 7, ``COARSE_STEP``
 8 and ``MIN_RUN`` 4. Seed 1 with ``cmd_req_ready`` held at 40% took 460,379.
+Under Verilator, which draws other values from a seed, the two lines took
+463,498 (``SETTLE`` 16, the top of the draw, and ``cmd_req_ready`` 40%) and
+412,234 cycles.
 Before, the line ran at the testbench's draw for seed 1, which is P 1, and
 measured 215,113. Training at P 1 is still checked against the model by
 ``train_full`` seed 2, but its time is no longer measured, since P 1 takes
