@@ -699,6 +699,9 @@ against the limit of 600,000. ``train_time`` (``make test``) measured 379,608
 DFI cycles at seed 1 (``SETTLE`` 15, ``cmd_req_ready`` 91%) and 435,306 at
 seed 2 (``SETTLE`` 11, ``cmd_req_ready`` 40%), both with P 7, ``COARSE_STEP``
 8 and ``MIN_RUN`` 4. Seed 1 with ``cmd_req_ready`` held at 40% took 460,379.
+Under Verilator, which draws other values from a seed, the two lines took
+463,498 (``SETTLE`` 16, the top of the draw, and ``cmd_req_ready`` 40%) and
+412,234 cycles.
 Before, the line ran at the testbench's draw for seed 1, which is P 1, and
 measured 215,113. Training at P 1 is still checked against the model by
 ``train_full`` seed 2, but its time is no longer measured, since P 1 takes
@@ -779,6 +782,20 @@ trainings took 342,223 to 453,210 DFI cycles. Seed 7002, whose gate missed by
 128 taps, met the target for both kinds with the gate step enabled as well
 (``+STEPS=a4``): write DQ 3.0 and gate 2.5 taps over the run, 2.0 and 1.5 at
 ``dfi_init_complete``.
+
+With every step enabled the write DQ miss is general. Eight runs of the same
+build, seeds 7001 to 7008, all missed for write DQ at 4.0 taps over the run,
+3.0 at ``dfi_init_complete`` in seven of them and 4.0 in one, while the gate
+stayed within 1.5 taps at ``dfi_init_complete`` and 2.5 over the run. These
+trainings took 2,080,172 to 2,639,980 DFI cycles, with 104 to 131 taps of
+drift before ``dfi_init_complete``. With the 400,000-cycle run after them
+they come close to the testbench's watchdog of 3,000,000 cycles, so the
+watchdog was raised. The command was:
+
+::
+
+    make drift-residual BUILD=build/steps_ff JOBS=2 DRIFT_RUNS=8 \
+      DRIFT_PLUSARGS="+STEPS=ff +PASSES=7 +COARSE_STEP=32 +MIN_RUN=16 +MAX_CYCLES=6000000"
 
 The worst run, seed 7030, stays in the training list as an expected failure
 and gave the same figures there. It takes about 3 minutes of processor time
