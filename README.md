@@ -196,7 +196,9 @@ this is not release 1.0.
   `dfi_init_complete`), and where the extra tap over the run comes from was not traced.
   With the gate step off, channel 3's gate was re-centred from its reset word outside
   the drifted window in 18 runs and missed at `dfi_init_complete`. The worst run
-  (seed 7030) is an expected failure in the training list.
+  (seed 7030) is an expected failure in the training list. A sample of 8 runs with every
+  step trained left write DQ at 4.0 taps in all 8 (gate within 2.5), and those trainings
+  took 2.1 to 2.6 million cycles.
 - A training at TAPS_PER_UI 256 and 4266 MT/s with P = 7 takes 0.94 to 1.29 million
   cycles, above the 600,000-cycle budget that the requirements set for the default
   build. Its tests raise `STEP_LIMIT` to 2,000,000, because a 2D step runs past the
