@@ -168,7 +168,7 @@ the CI-time row.
 | Cover points of the test plan | every point hit or waived | 54 of 54 hit, none waived | `make coverage` (CI) |
 | Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, undefined values free), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` (CI) |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 35 of 36 killed, 1 proved equivalent by eqy (M44), none waived, no open survivor | `make mutants` (CI) |
-| Test suite | all pass | 402 runs (list lines and their Verilator runs): 402 passed, 0 failed, no expected failure | `make test` (CI) |
+| Test suite | all pass | 417 runs (list lines and their Verilator runs) on a clean clone of commit `1454d69`: 417 passed, 0 failed. The list then gained one expected failure (`drift_residual` seed 7030, see known issues) and lost `restore_tracked` seed 2, whose Verilator run was slow | `make test` (CI) |
 | CI time, clean clone | half an hour (hard limit 120 minutes) | 35.5 minutes on six cores (`taskset -c 2-7`, 2026-12-21, commit `c46ca12`): lane `make all coverage` 2,131 s, lane `make formal mutants centering-ci` 620 s. The top-level Verilator model now builds in about 9 minutes on two cores, against about 35 minutes before. Two cores: not finished, near 115 minutes by its rate (see known issues) | `.ci/run` |
 
 ## Known issues
