@@ -164,12 +164,12 @@ the CI-time row.
 | Cells and area of the default build | | 120,740 cells (18,192 registers), 18,670.1 um2, 2 SRAM macros (fakeram7_256x32) | `make synth` |
 | Layout of the units at 1.875 ns, WC and BC | every net routed, no DRC violation, no negative setup or hold slack, routed netlist equal to its RTL | all eight unit builds met every check (engine, driver, register file, store with its two macros, DFI unit, response filter, recovery, safe state); the engine, register file and DFI unit were laid out again on the present RTL, the other five units, whose RTL has not changed, come from the earlier run; closest setup 41.2 ps (register file, WC), smallest hold 0.6 ps (store, BC, by OpenSTA); see `doc/layout.rst` | `make pnr-engine`, `pnr-regs`, `pnr-dfi`; `make -k pnr` for the rest |
 | Gate-level netlist from unknown values | one training against the model, every control output known after reset | `gate_train` (gate step of one set point, 19,810 cycles, against the model) and `reset_x` pass on the 120,740-cell netlist | `make gatelevel` |
-| RTL line and branch coverage | 90% each, over every list | 97.89% of lines, 97.43% of branches over every list, macro-build lines included; 242 of 244 runs merged (the model self-test holds no point, and `gate_job_hold` seed 2 failed under Verilator through testbench faults corrected since, see the test plan, Gate steps during a job); exclusions in `dv/coverage/exclusions` | `make coverage` (CI) |
+| RTL line and branch coverage | 90% each, over every list | 97.89% of lines, 97.41% of branches over every list, macro-build lines included; 253 of 254 runs merged (the model self-test holds no point), 0 failed under Verilator, none flagged as an expected failure; exclusions in `dv/coverage/exclusions` | `make coverage` (CI) |
 | Cover points of the test plan | every point hit or waived | 54 of 54 hit, none waived | `make coverage` (CI) |
 | Invariants proved | four invariants | all unbounded: lockstep (k-induction, k = 4, undefined values free), window (k-induction, k = 3), decode and poisoned words (k-induction, k = 2), drift step (PDR), delta size (k-induction, k = 2), SECDED (exhaustive); see `doc/formal.rst` | `make formal` (CI) |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 35 of 36 killed, 1 proved equivalent by eqy (M44), none waived, no open survivor | `make mutants` (CI) |
 | Test suite | all pass | 417 runs (list lines and their Verilator runs) on a clean clone of commit `1454d69`: 417 passed, 0 failed. The list then gained one expected failure (`drift_residual` seed 7030, see known issues) and lost `restore_tracked` seed 2, whose Verilator run was slow | `make test` (CI) |
-| CI time, clean clone | half an hour (hard limit 120 minutes) | 35.5 minutes on six cores (`taskset -c 2-7`, 2026-12-21, commit `c46ca12`): lane `make all coverage` 2,131 s, lane `make formal mutants centering-ci` 620 s. The top-level Verilator model now builds in about 9 minutes on two cores, against about 35 minutes before. Two cores: not finished, near 115 minutes by its rate (see known issues) | `.ci/run` |
+| CI time, clean clone | half an hour (hard limit 180 minutes) | 100.6 minutes on eight cores (commit `1454d69`, 2026-12-21), while other simulation and layout runs loaded the machine to a load average of up to 75 for its first hour: lane `make all coverage` 6,038 s, lane `make formal mutants centering-ci` 2,190 s. An earlier unloaded run on six cores took 35.5 minutes. Two cores: not measured (see known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -270,7 +270,7 @@ this is not release 1.0.
 - `make gatelevel` trains the gate step of one set point, not every step, because the
   netlist has no trim-write port for the job scoreboard; the bound checkers do not run
   on the netlist, and the order of the training writes is checked at RTL only.
-- CI does not yet meet its two-core aim. A run of `.ci/run` on commit `c46ca12` held to
+- CI misses its half-hour aim: the clean-clone run of `1454d69` took 100.6 minutes on eight loaded cores, and the mutant table now has 36 rows and an equivalence proof. CI does not yet meet its two-core aim either. A run of `.ci/run` on commit `c46ca12` held to
   two cores (`taskset -c 0,1`, beside the six-core run for its first 35 minutes) ended
   lane `make formal mutants centering-ci` in 1,329 s and passed lint, test and elab, but
   after 68 minutes the coverage target had finished only 104 of its 182 Verilator runs.
